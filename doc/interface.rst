@@ -1,0 +1,452 @@
+Interface specification
+=======================
+
+The detector is controlled over APB4 and moves data on AXI4-Stream (handset build,
+``pmd_top_hs``) or through a 128-bit AXI4 master (CPE build, ``pmd_top_cpe``). Firmware
+describes each job with a descriptor. A job is a run of resource-block groups that share
+one configuration. For every group the block reads one channel matrix and the received
+vectors of the group's resource elements (REs), and it writes the LLRs of every bit of
+every layer of every RE, followed by one group status word. When the last group of a job
+has left, one completion record is pushed into the completion FIFO.
+
+Every number that a testbench needs is in this document or in the arithmetic
+specification (``algorithm.rst``). Where the two overlap, this document rules on what is
+seen at the ports and the arithmetic specification rules on values.
+
+Builds
+------
+
+========================== ================== ====================
+Parameter                  Handset            CPE
+========================== ================== ====================
+Receive antennas (NR)      4                  8
+Layers per job             1 to 4             1 to 8
+RBs per group              1 to 4             2 to 4
+REs per group              12 to 48           24 to 48
+RE interval, LMMSE or K<=8 4 cycles           8 cycles
+RE interval, K of 9 to 16  8 cycles           16 cycles
+Descriptor slots           4                  4
+Group contexts             8                  8
+========================== ================== ====================
+
+Ports
+-----
+
+All ports are synchronous to ``clk``. Each top has flat ports.
+
+Handset top ``pmd_top_hs``:
+
+================= ===== ====== ==========================================================
+Port              Dir   Width  Description
+================= ===== ====== ==========================================================
+clk               in    1      Clock, 425 MHz
+rst_n             in    1      Synchronous reset, active low
+psel              in    1      APB4 select
+penable           in    1      APB4 enable
+pwrite            in    1      APB4 write
+paddr             in    12     APB4 byte address
+pwdata            in    32     APB4 write data
+pstrb             in    4      APB4 write strobes
+pprot             in    3      APB4 protection, ignored
+prdata            out   32     APB4 read data
+pready            out   1      APB4 ready
+pslverr           out   1      APB4 error
+ch_tvalid         in    1      Channel stream valid
+ch_tready         out   1      Channel stream ready
+ch_tdata          in    64     Channel stream data
+ch_tlast          in    1      Channel stream end of packet
+re_tvalid         in    1      RE stream valid
+re_tready         out   1      RE stream ready
+re_tdata          in    64     RE stream data
+re_tlast          in    1      RE stream end of packet
+llr_tvalid        out   1      LLR stream valid
+llr_tready        in    1      LLR stream ready
+llr_tdata         out   64     LLR stream data
+llr_tlast         out   1      LLR stream end of group
+llr_tuser         out   1      LLR stream status beat marker
+irq               out   1      Interrupt, active high, level
+================= ===== ====== ==========================================================
+
+CPE top ``pmd_top_cpe`` has ``clk``, ``rst_n``, the same APB4 slave and ``irq``, and one
+AXI4 master with the standard signal names prefixed ``m_axi_`` (``awid`` to ``rready``),
+128-bit data, 64-bit addresses, 4-bit IDs, INCR bursts of up to 16 beats, no narrow
+transfers, and ``awcache``/``arcache`` tied to ``4'b0011``, ``awprot``/``arprot`` to zero.
+
+APB4 accesses complete in their access phase (no wait states) while the block is out of
+reset. Addresses are byte addresses of 32-bit registers, ``paddr[1:0]`` is ignored, and
+``pstrb`` selects the bytes written on every writable register. An access to an
+unmapped address reads zero, writes nothing and returns ``pslverr``.
+
+Reset
+-----
+
+``rst_n`` is synchronous and resets the whole block, which is one clock and reset domain.
+While ``rst_n`` is low, ``pready`` is low, ``ch_tready``, ``re_tready`` and ``llr_tvalid``
+are low, ``irq`` is low, and the CPE master raises no ``arvalid``, ``awvalid`` or
+``wvalid``. A reset in mid-traffic truncates every packet in flight, so the neighbouring
+blocks must share the reset. Reset clears the descriptor slots, the completion FIFO, the
+fault capture register, the counters and every control register to the values in the
+register table. The threshold and bit-label tables are not reset, and firmware must load
+them before it submits a job. The first cycle after ``rst_n`` rises accepts an APB
+access and a stream beat.
+
+Streams (handset)
+-----------------
+
+Samples
+~~~~~~~
+
+A complex sample is 32 bits: real part in bits 15:0 and imaginary part in bits 31:16,
+both two's complement. A 64-bit beat carries two samples, the even-numbered one in bits
+31:0.
+
+Packets
+~~~~~~~
+
+Each group is carried by one channel packet on the channel stream and one RE packet on the
+RE stream. A packet is one header beat followed by its payload beats, and ``tlast`` is
+set on its last beat and nowhere else.
+
+Header beat:
+
+========== ===================== =========================================================
+Bits       Field                 Meaning
+========== ===================== =========================================================
+7:0        job_id                Job ID of the descriptor
+23:8       group_index           Group index within the job, from zero
+25:24      type                  0 channel packet, 1 RE packet
+31:26      reserved              Ignored
+47:32      beats                 Number of payload beats that follow
+63:48      reserved              Ignored
+========== ===================== =========================================================
+
+Channel packet payload: the NR x L channel matrix of the group (L layers), column by
+column. Sample index ``s = l * NR + r`` holds H[r][l], so the payload is ``L * NR / 2``
+beats.
+
+RE packet payload: the received vectors of the group's REs in subcarrier order, NR
+samples per RE, antenna 0 first. Sample index ``s = n * NR + r`` holds y_n[r], so the
+payload is ``N * NR / 2`` beats for N REs (12 per RB).
+
+The model is y = H x + n with unit-energy symbols and complex noise of variance sigma
+squared per receive sample, sigma being the descriptor's noise level in sample units.
+
+LLR stream
+~~~~~~~~~~
+
+For each group the LLR stream carries the group's LLRs in data beats (``tuser`` low,
+``tlast`` low), then one status beat (``tuser`` high, ``tlast`` high). Groups leave in job
+order and, within a job, in group order. The LLR of RE ``n``, layer ``l`` and symbol bit
+``b`` has index ``i = (n * L + l) * Q + b``, where Q is the number of bits per symbol
+(2, 4 or 6). It is placed in beat ``i / 8``, bits ``8 * (i % 8) + 7`` to ``8 * (i % 8)``.
+The last data beat is padded with zero bytes. A group therefore has
+``ceil(N * L * Q / 8)`` data beats. LLRs are two's complement, positive when the bit is
+more likely 0, and always within ``[-clip, +clip]`` of the job's descriptor. Layers are in
+the order of the channel matrix columns and bits in the order of the bit-label table's bit
+map.
+
+Status beat:
+
+========== ===================== =========================================================
+Bits       Field                 Meaning
+========== ===================== =========================================================
+3:0        code                  Group status code
+7:4        reserved              Zero
+15:8       flags                 Group flags
+23:16      job_id                Job ID
+39:24      group_index           Group index
+43:40      exponent              Shared exponent e of the group
+51:44      input_sat_count       Input samples at full scale plus y overflows, saturating
+63:52      llr_sat_count         LLRs saturated to the clip, saturating
+========== ===================== =========================================================
+
+Group status codes:
+
+===== ============= ==============================================================
+Code  Name          Meaning
+===== ============= ==============================================================
+0     OK            Group detected
+1     MALFORMED     A packet of the group was missing, mismatched or of wrong length
+2     ABORTED       The job was aborted while the group was held in the block
+3     BUS_ERROR     CPE only, an AXI error response on the group's reads or writes
+===== ============= ==============================================================
+
+Group flags (bit of the flags field):
+
+=== =============== =================================================================
+Bit Name            Set when
+=== =============== =================================================================
+0   SIGMA_ZERO      The group's scaled sigma (sigma_e) is zero
+1   RANK_DEFICIENT  A diagonal element of R is below the rank threshold
+2   ZERO_LAYER      A column of the group's channel matrix is exactly zero
+3   INPUT_SAT       An input sample component is -32768 or 32767
+4   Y_OVERFLOW      A received sample overflowed its word after the exponent shift
+5   KBEST           The group was detected by the K-best path
+6   RECIP_SAT       A reciprocal of zero was saturated
+7   LLR_SAT         At least one LLR was saturated to the clip
+=== =============== =================================================================
+
+A MALFORMED group carries zero LLRs of the size given by its descriptor (N, L and Q), and
+its flags, exponent and counts are zero. An ABORTED group status beat may follow a
+partial group, or stand alone (see Abort).
+
+Jobs
+----
+
+Descriptor
+~~~~~~~~~~
+
+A descriptor is sixteen 32-bit words, the same image in the staging registers and, in the
+CPE, in memory (little-endian, word 0 first).
+
+====== ======= ============== ==================================================================
+Word   Bits    Field          Meaning
+====== ======= ============== ==================================================================
+0      7:0     job_id         Job ID, echoed in headers, status beats and the completion record
+0      11:8    layers         Layers L, 1 to NR
+0      13:12   modulation     0 QPSK, 1 16-QAM, 2 64-QAM
+0      20:16   k              K-best list size, 1 to 16
+0      25:24   det_mode       0 automatic, 1 force LMMSE, 2 force K-best
+0      28      bank           Threshold and bit-label table bank
+1      19:0    sigma          Noise standard deviation, unsigned, 4 fraction bits, sample units
+2      11:0    gain           Output gain, unsigned, 8 fraction bits
+2      22:16   clip           LLR clip, 1 to 127
+3      2:0     group_rbs      RBs per group, 1 to 4 (CPE 2 to 4)
+3      31:16   group_count    Groups in the job, 1 to 65535
+4, 5           channel_addr   CPE: channel buffer address, low word first
+6, 7           re_addr        CPE: RE buffer address, low word first
+8, 9           llr_addr       CPE: LLR buffer address, low word first
+10-15          reserved       Ignored
+====== ======= ============== ==================================================================
+
+Bits of a word that no field names are ignored.
+
+Validation
+~~~~~~~~~~
+
+A descriptor is checked when it enters a slot. It is rejected when any of the following
+holds, and the first rule that fails in this order gives the fault code:
+
+1. layers is 0 or above NR, modulation is 3, k is 0 or above 16, det_mode is 3, clip is 0,
+   group_rbs is 0, above 4 or (CPE) below 2, or group_count is 0 (fault DESC_FIELD).
+2. CPE only: channel_addr, re_addr or llr_addr is not a multiple of 16 (fault DESC_FIELD).
+3. job_id equals the job ID of a descriptor already held in a slot, rejected or not
+   (fault DESC_DUP_ID).
+
+A rejected descriptor stays in its slot as a placeholder. It starts no input, produces no
+group and no LLR, and completes in order with code DESC_ERROR. Its fault is captured in
+the cycle after the submit.
+
+Order and completion
+~~~~~~~~~~~~~~~~~~~~
+
+Jobs start in submit order. Several jobs can be in the block at once. Groups leave in
+order, so completion records are pushed in submit order. A job's record is pushed when
+its last group status beat has left and the records of all earlier jobs have been pushed.
+A placeholder's record is pushed as soon as the records of all earlier jobs have been
+pushed. A slot is released when firmware pops its completion record, so the completion
+FIFO, as deep as the slots, never overflows.
+
+Completion codes: 0 OK (every group OK), 1 DESC_ERROR (placeholder), 2 GROUP_ERROR (at
+least one group MALFORMED), 3 ABORTED, 4 BUS_ERROR (CPE). The record also counts the
+job's groups whose status was not OK.
+
+Matching packets to jobs
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Ingest works on one job at a time, the oldest started job whose input is not finished,
+and expects its groups in order. For each expected group it classifies the packet at the
+head of each stream by its header:
+
+* MATCH: the job ID of the expected job, the expected group index and the stream's type.
+* AHEAD: the expected job's ID with a higher group index, or the job ID of a job queued
+  behind the expected job that is not a placeholder.
+* STRAY: anything else (a lower group index, a wrong type, or a job ID that is neither the
+  expected job's nor that of a queued job).
+
+A STRAY packet is dropped whole, up to its ``tlast``, its fault (PKT_STRAY) is captured,
+and the stream's next header is classified. When both streams hold a MATCH the group is
+read. When either holds an AHEAD packet, the expected group is MALFORMED, a MATCH packet
+on the other stream is dropped, the packet that was AHEAD is kept, and the next group is
+expected. When the expected job has no groups left, or a packet is AHEAD with another
+job's ID and every remaining group of the expected job has been reported MALFORMED, the
+job's input is finished. Every missing group is thus reported MALFORMED in order, with
+fault PKT_HEADER, and a stray packet harms no job. Firmware must submit a job before its
+packets arrive, because a packet whose job ID is in no slot is dropped.
+
+A MATCH packet whose ``beats`` field differs from the expected payload length, or whose
+``tlast`` does not fall on the expected last beat, makes the group MALFORMED (fault
+PKT_LENGTH). Beats beyond the expected length are dropped up to ``tlast``, and a packet
+that ends early is not waited for beyond its ``tlast``.
+
+While the block has no started job with input left, both streams are held with
+``tready`` low. Ingest starts the next job as soon as the previous job's input is finished,
+independently of how far that job's groups are through the block.
+
+Faults
+~~~~~~
+
+Every fault is captured when it is detected: the fault capture register holds the first
+fault's code, job ID and group index until firmware clears it, the counter of the fault's
+code counts every occurrence, and the FAULT interrupt cause is set. Capture happens within
+2,000 cycles of the block accepting the faulty descriptor or input beat.
+
+====== ================ ================================ ====================================
+Code   Name             Detected                         Outcome
+====== ================ ================================ ====================================
+1      DESC_FIELD       job queue, at submit or fetch    placeholder, completion DESC_ERROR
+2      DESC_DUP_ID      job queue, at submit or fetch    placeholder, completion DESC_ERROR
+3      PKT_HEADER       ingest, at a header              group MALFORMED, zero LLRs
+4      PKT_LENGTH       ingest, at the wrong beat        group MALFORMED, zero LLRs
+5      PKT_STRAY        ingest, at the header            packet dropped, no group affected
+6      SIGMA_ZERO       ingest, at the group's start     flag SIGMA_ZERO, LLRs bounded
+7      RANK_DEFICIENT   QRD                              flag RANK_DEFICIENT, LLRs bounded
+8      ZERO_LAYER       ingest, at the channel packet    flag ZERO_LAYER, the layer's LLRs zero
+9      INPUT_SAT        ingest and RE issue              flag INPUT_SAT or Y_OVERFLOW, counted
+10     ABORTED          job queue, at the abort          completion ABORTED
+11     BUS_ERROR        CPE DMA                          group BUS_ERROR, completion BUS_ERROR
+12     RING_FETCH       CPE DMA, at a descriptor read    ring halted, RING_HALT interrupt cause
+====== ================ ================================ ====================================
+
+A zero-energy layer gives zero LLRs for all its bits, whichever detector runs and whatever
+sigma is. With sigma zero the group is processed without the extension rows, the LLR
+scales saturate, and every LLR is within the clip.
+
+Abort
+~~~~~
+
+Firmware aborts a job by writing its job ID to the ABORT register. The abort takes effect
+only if the job is in a slot and its last group status beat has not left the block by the
+cycle in which the write completes. The result is reported in ABORT_STATUS:
+
+* A queued job that has not started becomes a placeholder and completes ABORTED in order.
+* A running job stops at ingest (its remaining packets are then STRAY and dropped), the RE
+  issue issues no further RE of the job, and LLRs of its REs in flight are suppressed. The
+  group being output, if it is one of the job's, is closed with its data beats so far and
+  an ABORTED status beat with ``tlast``. Every other group of the job that holds a context
+  then sends one ABORTED status beat (one beat, ``tuser`` and ``tlast`` high), in order,
+  and its context is freed. Groups not yet read by ingest send nothing. The job completes
+  ABORTED after its last such beat.
+* An ID in no slot, or a job whose last status beat has left, is reported not found and
+  nothing changes.
+
+An abort written in the same cycle as the job's last status beat handshake is too late.
+
+CPE DMA
+~~~~~~~
+
+In the CPE the descriptors come from a ring in memory. Firmware writes RING_BASE (64-byte
+aligned), RING_SIZE (entries, a power of two from 1 to 256) and then RING_TAIL, the index
+of the next empty entry modulo twice the size. The DMA reads the descriptor at RING_HEAD
+whenever RING_HEAD differs from RING_TAIL and a slot is free, enters it exactly as a
+submit would, and advances RING_HEAD. A read error on a descriptor halts the ring with
+RING_HEAD on the failing entry, captures fault RING_FETCH and sets the RING_HALT interrupt
+cause. Firmware restarts the ring by clearing RING_CTRL.HALTED.
+
+For group ``g`` of a job with L layers and N REs per group, the channel matrix is read
+from ``channel_addr + g * L * NR * 4`` and the REs from ``re_addr + g * N * NR * 4``, in
+the packet payload order above with 4 bytes per sample. The LLRs of group ``g`` are
+written from ``llr_addr + g * S`` with ``S = 16 * ceil(N * L * Q / 16) + 16``, in stream
+order, padded with zero bytes to a multiple of 16, and followed by one 16-byte status
+block whose low 8 bytes are the status word. A group's status block is written after the
+write responses of the group's LLR bursts, and the completion record follows the write
+response of the job's last status block. An error response on any of a group's reads or
+writes makes that group BUS_ERROR, with zero LLRs if the error was on a read, and the job
+BUS_ERROR.
+
+Registers
+---------
+
+========= ================ ====== ================================================================
+Offset    Name             Access Fields
+========= ================ ====== ================================================================
+0x000     ID               RO     0x504D4401
+0x004     BUILD            RO     3:0 NR, 7:4 maximum layers, 10:8 slots, 15:12 contexts, 16 CPE
+0x008     CTRL             RW     0 KBEST_CLK_FORCE, 1 RING_ENABLE (CPE)
+0x00C     STATUS           RW     0 SUBMIT_OVERFLOW (sticky, write 1 to clear), 6:4 slots in use (RO),
+                                  12 ingest busy (RO)
+0x010     IRQ_ENABLE       RW     0 COMPLETION, 1 FAULT, 2 RING_HALT, 3 SUBMIT_OVERFLOW
+0x014     IRQ_STATUS       RO     0 COMPLETION (FIFO not empty), 1 FAULT, 2 RING_HALT,
+                                  3 SUBMIT_OVERFLOW
+0x018     IRQ_CLEAR        WO     write 1 clears the sticky causes 1 to 3
+0x020     JOB_WORD0-15     RW     Descriptor staging image, sixteen words at 0x020 to 0x05C
+0x060     JOB_SUBMIT       WO     write with bit 0 set submits the staged descriptor
+0x064     ABORT            WO     7:0 job ID to abort
+0x068     ABORT_STATUS     RO     0 DONE, 1 FOUND, 15:8 job ID
+0x070     COMPLETION       RO     read pops: 0 VALID, 7:4 code, 15:8 job ID, 31:16 bad groups
+0x074     COMPLETION_LEVEL RO     2:0 records in the completion FIFO
+0x080     FAULT_CAPTURE    RW     0 VALID (write 1 to clear), 7:4 code, 15:8 job ID, 31:16 group
+0x0C0     FAULT_COUNT0-15  RW     15:0 count of fault code n at 0x0C0 + 4n, saturating, write clears
+0x100     STAT_GROUPS_LMMSE RO    32-bit count of OK groups detected by LMMSE
+0x104     STAT_GROUPS_KBEST RO    32-bit count of OK groups detected by K-best
+0x108     STAT_RES         RO     32-bit count of REs whose LLRs left the block
+0x10C     STAT_JOBS        RO     32-bit count of completion records pushed
+0x110     STAT_CLEAR       WO     write 1 clears the four statistics counters
+0x200     THRESHOLD        RW     bank b, modulation m, bucket u: byte at 0x200 + 0x20 b + 8 m + u
+0x300     LABEL            RW     bank b, modulation m: axis labels at 0x300 + 0x20 b + 8 m,
+                                  bit map at 0x304 + 0x20 b + 8 m
+0x400     RING_BASE_LO     RW     CPE: 31:6 ring base address bits
+0x404     RING_BASE_HI     RW     CPE: ring base address 63:32
+0x408     RING_SIZE        RW     CPE: 8:0 entries
+0x40C     RING_HEAD        RO     CPE: 8:0 next entry the DMA reads
+0x410     RING_TAIL        RW     CPE: 8:0 next entry firmware fills
+0x414     RING_CTRL        RW     CPE: 0 HALTED (write 1 to clear)
+========= ================ ====== ================================================================
+
+The CPE ring registers read zero and return ``pslverr`` in the handset.
+
+Register details
+~~~~~~~~~~~~~~~~
+
+JOB_SUBMIT copies the sixteen staging words into a free slot. With no free slot the write
+returns ``pslverr``, sets STATUS.SUBMIT_OVERFLOW and changes nothing else. The staging
+words keep their values after a submit, so firmware rewrites only the fields that change.
+
+COMPLETION pops the oldest record when it is read and the FIFO is not empty. Reading it
+empty returns zero and pops nothing. A pop and a push in the same cycle both take effect.
+A record pushed in the cycle of a read is returned by a later read.
+
+ABORT_STATUS.DONE is set in the cycle after the ABORT write and FOUND tells whether the
+abort took effect. A new ABORT write replaces the previous status.
+
+FAULT_CAPTURE is loaded by the first fault while VALID is clear. Of several faults in one
+cycle, the lowest fault code is captured. Every fault increments its counter, and a
+counter written in the cycle of an increment reads zero afterwards.
+
+IRQ_STATUS.FAULT is set by every fault and IRQ_STATUS.SUBMIT_OVERFLOW by a refused submit.
+When a cause is set and cleared in the same cycle it stays set. ``irq`` is the OR of
+IRQ_STATUS and IRQ_ENABLE, bit by bit, registered.
+
+Thresholds are bytes in the selection metric's format (unsigned, 3 fraction bits). Each
+modulation has eight bucket bytes. A group is detected by LMMSE in automatic mode when its
+spread metric S is at or below the threshold of its job's bank, its modulation and the
+bucket of its margin metric M. The metrics are defined in the arithmetic specification.
+
+A bit-label entry describes one modulation. The axis-label word holds one nibble per PAM
+level, level 0 (most negative) in bits 3:0, whose low bits give that level's axis bits
+(bit 0 is axis bit 0). The bit-map word holds one nibble per symbol bit b, in bits
+4b+3 to 4b: bit 2 is the axis (0 real, 1 imaginary) and bits 1:0 the axis bit index. Only
+the first PAM-levels nibbles and the first Q nibbles are used.
+
+Tables may be written at any time. A group reads its threshold once, when the QRD result
+is passed to the selector, and its bit labels once, when its parameters are made ready.
+A write to a bank that a group has not yet read is used by that group, so firmware that
+needs a clean change writes the bank that no queued job names and submits jobs that name
+it afterwards.
+
+Requests that meet
+~~~~~~~~~~~~~~~~~~
+
+======================================== ==============================================================
+Case                                     Outcome
+======================================== ==============================================================
+Submit with every slot taken             ``pslverr``, SUBMIT_OVERFLOW set, nothing else changes
+Submit and completion pop in one cycle   Impossible on APB, one access at a time
+Completion push and pop in one cycle     Both take effect
+Abort and the job's last status beat     The beat leaves with its own status, abort reported not found
+Table write and a group reading it       The group reads the old or new value, the order is free
+Interrupt cause set and cleared together The cause stays set
+Fault counter increment and write        The counter reads zero afterwards
+Two faults in one cycle                  Both counted, the lower code captured
+Descriptor with the ID of a held slot    Rejected as DESC_DUP_ID
+======================================== ==============================================================

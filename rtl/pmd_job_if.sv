@@ -1,0 +1,71 @@
+// Job queue to ingest
+
+interface pmd_job_if (
+    input logic clk,
+    input logic rst_n
+);
+
+  import pmd_pkg::*;
+
+  // Job start, in submit order
+  logic                 start_valid;
+  logic                 start_ready;
+  desc_t                desc;
+  logic  [  SLOT_W-1:0] slot;
+  logic                 placeholder;
+
+  // Jobs queued behind the one at ingest, used for resync
+  logic  [   SLOTS-1:0] pending_valid;
+  logic  [JOB_ID_W-1:0] pending_id    [SLOTS];
+
+  // Input of a job finished or ended early
+  logic                 done_valid;
+  logic  [  SLOT_W-1:0] done_slot;
+
+  // Abort of a job that ingest holds
+  logic                 abort_valid;
+  logic  [  SLOT_W-1:0] abort_slot;
+
+  modport queue(
+      output start_valid,
+      output desc,
+      output slot,
+      output placeholder,
+      output pending_valid,
+      output pending_id,
+      output abort_valid,
+      output abort_slot,
+      input start_ready,
+      input done_valid,
+      input done_slot
+  );
+
+  modport ingest(
+      input start_valid,
+      input desc,
+      input slot,
+      input placeholder,
+      input pending_valid,
+      input pending_id,
+      input abort_valid,
+      input abort_slot,
+      output start_ready,
+      output done_valid,
+      output done_slot
+  );
+
+  modport monitor(
+      input start_valid,
+      input start_ready,
+      input desc,
+      input slot,
+      input placeholder,
+      input pending_valid,
+      input pending_id,
+      input abort_valid,
+      input abort_slot,
+      input done_valid,
+      input done_slot
+  );
+
+endinterface

@@ -1,0 +1,53 @@
+// Ingest to QRD, one extended channel per group
+
+interface pmd_qrd_in_if #(
+    parameter int unsigned NR = 4,
+    parameter int unsigned NT_MAX = 4
+) (
+    input logic clk,
+    input logic rst_n
+);
+
+  import pmd_pkg::*;
+
+  logic                    valid;
+  logic                    ready;
+  logic        [CTX_W-1:0] ctx;
+  logic        [      3:0] layers;
+  mod_e                    modulation;
+  det_mode_e               det_mode;
+  logic                    bank;
+  logic                    sigma_zero;
+  logic        [ QR_W-2:0] sigma_e;
+  logic signed [ QR_W-1:0] h_re       [NR][NT_MAX];
+  logic signed [ QR_W-1:0] h_im       [NR][NT_MAX];
+
+  modport source(
+      output valid,
+      output ctx,
+      output layers,
+      output modulation,
+      output det_mode,
+      output bank,
+      output sigma_zero,
+      output sigma_e,
+      output h_re,
+      output h_im,
+      input ready
+  );
+
+  modport sink(
+      input valid,
+      input ctx,
+      input layers,
+      input modulation,
+      input det_mode,
+      input bank,
+      input sigma_zero,
+      input sigma_e,
+      input h_re,
+      input h_im,
+      output ready
+  );
+
+endinterface

@@ -1,0 +1,20 @@
+// Group status towards the job queue
+
+interface pmd_status_if (
+    input logic clk,
+    input logic rst_n
+);
+
+  import pmd_pkg::*;
+
+  // One pulse per group status beat that has left the block
+  logic                   valid;
+  logic      [SLOT_W-1:0] slot;
+  grp_code_e              code;
+  logic                   job_last;
+
+  modport source(output valid, output slot, output code, output job_last);
+
+  modport sink(input valid, input slot, input code, input job_last);
+
+endinterface
