@@ -32,6 +32,8 @@ interface pmd_qrd_out_if #(
   modport source(
       output valid,
       output ctx,
+      output job_id,
+      output group_index,
       output layers,
       output modulation,
       output det_mode,
@@ -51,6 +53,8 @@ interface pmd_qrd_out_if #(
   modport sink(
       input valid,
       input ctx,
+      input job_id,
+      input group_index,
       input layers,
       input modulation,
       input det_mode,

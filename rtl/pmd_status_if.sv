@@ -13,8 +13,15 @@ interface pmd_status_if (
   grp_code_e              code;
   logic                   job_last;
 
-  modport source(output valid, output slot, output code, output job_last);
+  modport source(
+      output valid,
+      output slot,
+      output code,
+      output job_last,
+      output kbest,
+      output re_count
+  );
 
-  modport sink(input valid, input slot, input code, input job_last);
+  modport sink(input valid, input slot, input code, input job_last, input kbest, input re_count);
 
 endinterface
