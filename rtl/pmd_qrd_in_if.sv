@@ -10,17 +10,19 @@ interface pmd_qrd_in_if #(
 
   import pmd_pkg::*;
 
-  logic                    valid;
-  logic                    ready;
-  logic        [CTX_W-1:0] ctx;
-  logic        [      3:0] layers;
-  mod_e                    modulation;
-  det_mode_e               det_mode;
-  logic                    bank;
-  logic                    sigma_zero;
-  logic        [ QR_W-2:0] sigma_e;
-  logic signed [ QR_W-1:0] h_re       [NR][NT_MAX];
-  logic signed [ QR_W-1:0] h_im       [NR][NT_MAX];
+  logic                          valid;
+  logic                          ready;
+  logic        [      CTX_W-1:0] ctx;
+  logic        [   JOB_ID_W-1:0] job_id;
+  logic        [GROUP_IDX_W-1:0] group_index;
+  logic        [            3:0] layers;
+  mod_e                          modulation;
+  det_mode_e                     det_mode;
+  logic                          bank;
+  logic                          sigma_zero;
+  logic        [       QR_W-2:0] sigma_e;
+  logic signed [       QR_W-1:0] h_re        [NR][NT_MAX];
+  logic signed [       QR_W-1:0] h_im        [NR][NT_MAX];
 
   modport source(
       output valid,

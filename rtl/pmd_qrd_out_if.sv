@@ -12,22 +12,24 @@ interface pmd_qrd_out_if #(
 
   localparam int unsigned LAYER_W = $clog2(NT_MAX);
 
-  logic                      valid;
-  logic                      ready;
-  logic        [  CTX_W-1:0] ctx;
-  logic        [        3:0] layers;
-  mod_e                      modulation;
-  det_mode_e                 det_mode;
-  logic                      bank;
-  logic                      sigma_zero;
-  logic        [   QR_W-2:0] sigma_e;
-  logic signed [   QR_W-1:0] r_re           [NT_MAX] [NT_MAX];
-  logic signed [   QR_W-1:0] r_im           [NT_MAX] [NT_MAX];
-  logic signed [   QR_W-1:0] q_re           [NT_MAX] [    NR];
-  logic signed [   QR_W-1:0] q_im           [NT_MAX] [    NR];
-  logic        [LAYER_W-1:0] perm           [NT_MAX];
-  logic                      rank_deficient;
-  logic                      kbest;
+  logic                          valid;
+  logic                          ready;
+  logic        [      CTX_W-1:0] ctx;
+  logic        [   JOB_ID_W-1:0] job_id;
+  logic        [GROUP_IDX_W-1:0] group_index;
+  logic        [            3:0] layers;
+  mod_e                          modulation;
+  det_mode_e                     det_mode;
+  logic                          bank;
+  logic                          sigma_zero;
+  logic        [       QR_W-2:0] sigma_e;
+  logic signed [       QR_W-1:0] r_re           [NT_MAX] [NT_MAX];
+  logic signed [       QR_W-1:0] r_im           [NT_MAX] [NT_MAX];
+  logic signed [       QR_W-1:0] q_re           [NT_MAX] [    NR];
+  logic signed [       QR_W-1:0] q_im           [NT_MAX] [    NR];
+  logic        [    LAYER_W-1:0] perm           [NT_MAX];
+  logic                          rank_deficient;
+  logic                          kbest;
 
   modport source(
       output valid,

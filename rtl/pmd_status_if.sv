@@ -8,10 +8,12 @@ interface pmd_status_if (
   import pmd_pkg::*;
 
   // One pulse per group status beat that has left the block
-  logic                   valid;
-  logic      [SLOT_W-1:0] slot;
-  grp_code_e              code;
-  logic                   job_last;
+  logic                       valid;
+  logic      [    SLOT_W-1:0] slot;
+  grp_code_e                  code;
+  logic                       job_last;
+  logic                       kbest;
+  logic      [RE_COUNT_W-1:0] re_count;
 
   modport source(
       output valid,
