@@ -1,0 +1,216 @@
+"""Verilator build and cocotb run helper."""
+
+import os
+import sys
+import zlib
+from pathlib import Path
+from xml.etree import ElementTree
+
+import cocotb_tools.runner
+from cocotb_tools.runner import get_runner
+
+REPO_ROOT = Path(__file__).resolve().parents[2]
+SIM_ROOT = REPO_ROOT / "build" / "sim"
+LINT_WAIVERS = REPO_ROOT / "rtl" / "lint_waivers.vlt"
+
+# The simulator imports test modules through this process's sys.path
+for _directory in (Path(__file__).resolve().parent, REPO_ROOT / "dv" / "model"):
+    if str(_directory) not in sys.path:
+        sys.path.insert(0, str(_directory))
+
+# Keep the C++ build within the shared machine's budget.
+BUILD_JOBS = 2
+cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = BUILD_JOBS
+
+# Warnings switched off in simulation builds, mapped to their reasons. Lint
+# runs -Wall on its own, so only warnings that are on by default count here.
+SIMULATION_WAIVERS = {}
+
+
+def _resolve(path, base):
+    path = Path(os.path.expandvars(str(path)))
+    return path if path.is_absolute() else (base / path)
+
+
+def read_file_list(list_path):
+    """Return (sources, include_dirs, defines) named by a .f file list.
+
+    Paths are relative to the repository root. A line holds one path, an
+    +incdir+ or +define+ option, or a nested -f list. Text after // is a
+    comment.
+    """
+    list_path = _resolve(list_path, REPO_ROOT)
+    sources, includes, defines = [], [], {}
+    for number, raw in enumerate(list_path.read_text().splitlines(), start=1):
+        line = raw.split("//", 1)[0].strip()
+        if not line:
+            continue
+        if line.startswith("+incdir+"):
+            for directory in line[len("+incdir+"):].split("+"):
+                if directory:
+                    includes.append(_resolve(directory, REPO_ROOT))
+        elif line.startswith("+define+"):
+            for item in line[len("+define+"):].split("+"):
+                name, _, value = item.partition("=")
+                defines[name] = value if value else 1
+        elif line.startswith("-f ") or line.startswith("-F "):
+            nested = read_file_list(line[3:].strip())
+            sources += nested[0]
+            includes += nested[1]
+            defines.update(nested[2])
+        elif line.startswith(("-", "+")):
+            raise ValueError(f"{list_path}:{number}: unsupported option '{line}'")
+        else:
+            sources.append(_resolve(line, REPO_ROOT))
+    return sources, includes, defines
+
+
+def _expand_sources(entries):
+    sources, includes, defines = [], [], {}
+    for entry in entries:
+        path = _resolve(entry, REPO_ROOT)
+        if path.suffix == ".f":
+            nested = read_file_list(path)
+            sources += nested[0]
+            includes += nested[1]
+            defines.update(nested[2])
+        else:
+            sources.append(path)
+    missing = [str(path) for path in sources if not path.is_file()]
+    if missing:
+        raise FileNotFoundError("missing sources: " + ", ".join(missing))
+    unique = list(dict.fromkeys(sources))
+    return unique, list(dict.fromkeys(includes)), defines
+
+
+def default_seed(build_name):
+    """Return the fixed seed of a build, or PMD_SEED when it is set."""
+    if os.environ.get("PMD_SEED"):
+        return int(os.environ["PMD_SEED"])
+    return (zlib.crc32(build_name.encode()) & 0x7FFFFFFF) | 1
+
+
+def _read_results(results_file):
+    if not results_file.is_file():
+        raise AssertionError(f"no cocotb results in {results_file}; the simulator stopped early")
+    tests = failed = skipped = 0
+    failures = []
+    for suite in ElementTree.parse(results_file).getroot().iter("testsuite"):
+        for case in suite.iter("testcase"):
+            tests += 1
+            if case.find("skipped") is not None:
+                skipped += 1
+            if case.find("failure") is not None or case.find("error") is not None:
+                failed += 1
+                failures.append(case.get("name"))
+    return tests, failed, skipped, failures
+
+
+def run(
+    toplevel,
+    sources,
+    test_module,
+    build_name=None,
+    parameters=None,
+    defines=None,
+    includes=(),
+    plusargs=(),
+    testcase=None,
+    seed=None,
+    waves=False,
+    extra_env=None,
+):
+    """Build toplevel with Verilator and run the cocotb tests of test_module.
+
+    sources holds .sv files and .f file lists, relative to the repository root.
+    The build goes to build/sim/<build_name>. Raises when a cocotb test fails,
+    when the simulator stops early, or when no test ran.
+    """
+    parameters = dict(parameters or {})
+    build_name = build_name or toplevel
+    build_dir = SIM_ROOT / build_name
+    coverage = os.environ.get("PMD_COVERAGE") == "1"
+    seed = default_seed(build_name) if seed is None else seed
+
+    source_files, include_dirs, list_defines = _expand_sources(sources)
+    list_defines.update(defines or {})
+    include_dirs += [_resolve(directory, REPO_ROOT) for directory in includes]
+    if LINT_WAIVERS.is_file():
+        source_files.insert(0, LINT_WAIVERS)
+
+    build_args = [
+        "-j",
+        str(BUILD_JOBS),
+        "--assert",
+        "--x-assign",
+        "unique",
+        "--x-initial",
+        "unique",
+    ]
+    build_args += [f"-Wno-{code}" for code in SIMULATION_WAIVERS]
+    if coverage:
+        build_args += ["--coverage-line", "--coverage-user"]
+
+    run_plusargs = [
+        "+verilator+rand+reset+2",
+        f"+verilator+seed+{seed}",
+    ]
+    if coverage:
+        run_plusargs.append(f"+verilator+coverage+file+{build_dir / 'coverage.dat'}")
+    run_plusargs += list(plusargs)
+
+    print(f"pmd_sim: building {toplevel} in {build_dir}", flush=True)
+    runner = get_runner("verilator")
+    runner.build(
+        sources=source_files,
+        includes=include_dirs,
+        defines=list_defines,
+        parameters=parameters,
+        build_args=build_args,
+        hdl_toplevel=toplevel,
+        build_dir=build_dir,
+        timescale=("1ns", "1ps"),
+        waves=waves,
+    )
+
+    print(f"pmd_sim: running {test_module} on {toplevel}, seed {seed}", flush=True)
+    results_file = build_dir / "results.xml"
+    if results_file.exists():
+        results_file.unlink()
+    # Hand the simulator an absolute path to the test module
+    module_file = test_module.replace(".", "/") + ".py"
+    module_dirs = [Path(entry).resolve() for entry in sys.path if (Path(entry) / module_file).is_file()]
+    if not module_dirs:
+        raise FileNotFoundError(f"test module {test_module} is not on sys.path")
+    if str(module_dirs[0]) not in sys.path:
+        sys.path.insert(0, str(module_dirs[0]))
+    try:
+        runner.test(
+            test_module=test_module,
+            hdl_toplevel=toplevel,
+            testcase=testcase,
+            seed=seed,
+            plusargs=run_plusargs,
+            extra_env=dict(extra_env or {}),
+            waves=waves,
+            build_dir=build_dir,
+            results_xml=str(results_file),
+        )
+        simulator_stopped = None
+    except SystemExit as stop:
+        simulator_stopped = f"status {stop.code}"
+    except RuntimeError as error:
+        simulator_stopped = str(error)
+
+    tests, failed, skipped, failures = _read_results(results_file)
+    print(
+        f"pmd_sim: {toplevel}: {tests} cocotb tests, {failed} failed, {skipped} skipped",
+        flush=True,
+    )
+    if failed:
+        raise AssertionError(f"cocotb tests failed: {', '.join(failures)}")
+    if simulator_stopped is not None:
+        raise AssertionError(f"simulation of {toplevel} stopped: {simulator_stopped}")
+    if tests - skipped == 0:
+        raise AssertionError(f"no cocotb test ran in {test_module}")
+    return results_file

@@ -1,0 +1,3 @@
+`verilator_config
+
+// Lint waivers, each with its reason in a comment on the same line

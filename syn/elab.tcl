@@ -1,0 +1,44 @@
+# Elaboration check
+#
+# ELAB_LIST and ELAB_TOP name a file list and its top, or ELAB_FILES holds the
+# sources when no list names a top yet. The flattened netlist is written to
+# ELAB_NETLIST.
+
+yosys -import
+
+# Read the simulation view, so the clock gate is its latch model
+if { [info exists ::env(ELAB_LIST)] } {
+  set top $::env(ELAB_TOP)
+  yosys read_slang -U SYNTHESIS --top $top -f $::env(ELAB_LIST)
+  yosys hierarchy -check -top $top
+} else {
+  yosys read_slang -U SYNTHESIS {*}$::env(ELAB_FILES)
+  yosys hierarchy -check
+}
+yosys proc
+
+# Allow latches only inside pmd_clock_gate
+yosys select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr %u %u pmd_clock_gate/* %d
+yosys log "elab: no latch outside pmd_clock_gate"
+
+# Find loops, undriven and multiply driven nets across the hierarchy
+yosys flatten
+yosys check -assert
+yosys log "elab: no loop or multiply driven net"
+
+# Find undriven nets. The slang frontend drives a variable that is never
+# assigned with an all-x constant, so check does not see it as undriven.
+set netlist $::env(ELAB_NETLIST)
+yosys write_rtlil $netlist
+set handle [open $netlist r]
+set text [read $handle]
+close $handle
+set undriven [regexp -all -inline -line \
+  {^\s*connect \\A [0-9]+'x+\n\s*connect \\Y (.*)$} $text]
+if { [llength $undriven] > 0 } {
+  foreach {match net} $undriven {
+    yosys log "elab: undriven net $net"
+  }
+  error "elab: [expr {[llength $undriven] / 2}] undriven nets"
+}
+yosys log "elab: no undriven net"
