@@ -1,0 +1,1 @@
+"""MIMO detector models"""
