@@ -1,0 +1,226 @@
+// Output packer checker
+
+module pmd_pack_checker
+  import pmd_pkg::*;
+#(
+    parameter int unsigned NT_MAX = 4
+) (
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      lmmse_valid,
+    input re_tag_t                   lmmse_tag,
+    input logic                      kbest_valid,
+    input re_tag_t                   kbest_tag,
+    input logic                      info_valid,
+    input logic      [    CTX_W-1:0] info_ctx,
+    input logic                      info_malformed,
+    input logic                      param_valid,
+    input logic      [    CTX_W-1:0] param_ctx,
+    input logic                      llr_tvalid,
+    input logic                      llr_tready,
+    input logic      [   AXIS_W-1:0] llr_tdata,
+    input logic                      llr_tlast,
+    input logic                      llr_tuser,
+    input logic                      status_valid,
+    input grp_code_e                 status_code,
+    input logic                      ctx_free,
+    input logic                      rob_free,
+    input logic      [      CTX-1:0] ctx_held,
+    input logic      [ROB_DEPTH-1:0] rob_ready,
+    input logic                      rob_write,
+    input logic      [    ROB_W-1:0] rob_write_seq,
+    input logic      [          1:0] write_grant,
+    input logic                      rob_read,
+    input logic      [    ROB_W-1:0] rob_read_seq,
+    input logic      [    CTX_W-1:0] drain_ctx
+);
+
+  localparam int unsigned QUEUE_DEPTH = 4;
+  localparam int unsigned QUEUE_W = $clog2(QUEUE_DEPTH);
+
+  // Shadow of each entry's tag, and of each context's state
+  logic    [     CTX_W-1:0] entry_ctx      [ROB_DEPTH];
+  logic    [RE_COUNT_W-1:0] entry_re_index [ROB_DEPTH];
+  logic    [       CTX-1:0] ctx_malformed;
+  logic    [       CTX-1:0] ctx_param_seen;
+  logic    [     CTX_W-1:0] alloc_ctx;
+  logic    [     CTX_W-1:0] read_ctx;
+  logic    [RE_COUNT_W-1:0] reads_in_group;
+
+  // Seqs in order per detector, from input to reorder buffer write
+  logic    [     ROB_W-1:0] order_seq      [        2] [QUEUE_DEPTH];
+  logic    [   QUEUE_W-1:0] order_head     [        2];
+  logic    [   QUEUE_W-1:0] order_tail     [        2];
+  logic                     source_valid   [        2];
+  re_tag_t                  source_tag     [        2];
+
+  assign source_valid[0] = lmmse_valid;
+  assign source_valid[1] = kbest_valid;
+  assign source_tag[0]   = lmmse_tag;
+  assign source_tag[1]   = kbest_tag;
+
+  always_ff @(posedge clk) begin
+    for (int source = 0; source < 2; source++) begin
+      if (source_valid[source]) begin
+        entry_ctx[source_tag[source].seq]      <= source_tag[source].ctx;
+        entry_re_index[source_tag[source].seq] <= source_tag[source].re_index;
+        order_seq[source][order_tail[source]]  <= source_tag[source].seq;
+      end
+    end
+    if (info_valid) begin
+      ctx_malformed[info_ctx] <= info_malformed;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ctx_param_seen <= '0;
+      alloc_ctx      <= '0;
+      read_ctx       <= '0;
+      reads_in_group <= '0;
+      for (int source = 0; source < 2; source++) begin
+        order_head[source] <= '0;
+        order_tail[source] <= '0;
+      end
+    end else begin
+      if (info_valid) begin
+        ctx_param_seen[info_ctx] <= 1'b0;
+        alloc_ctx <= alloc_ctx + 1'b1;
+      end
+      if (param_valid) begin
+        ctx_param_seen[param_ctx] <= 1'b1;
+      end
+      if (rob_read) begin
+        read_ctx       <= drain_ctx;
+        reads_in_group <= (drain_ctx == read_ctx) ? reads_in_group + 1'b1 : RE_COUNT_W'(1);
+      end
+      for (int source = 0; source < 2; source++) begin
+        if (source_valid[source]) begin
+          order_tail[source] <= order_tail[source] + 1'b1;
+        end
+        if (write_grant[source]) begin
+          order_head[source] <= order_head[source] + 1'b1;
+        end
+      end
+    end
+  end
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // Stream master rules
+  a_tvalid_known :
+  assert property (!$isunknown(llr_tvalid))
+  else $error("llr tvalid unknown");
+
+  a_tvalid_low_in_reset :
+  assert property (disable iff (1'b0) !rst_n |-> !llr_tvalid)
+  else $error("llr tvalid high during reset");
+
+  a_beat_held :
+  assert property (llr_tvalid && !llr_tready |=> llr_tvalid && $stable(
+      llr_tdata
+  ) && $stable(
+      llr_tlast
+  ) && $stable(
+      llr_tuser
+  ))
+  else $error("llr beat changed while stalled");
+
+  a_last_on_status :
+  assert property (llr_tvalid |-> llr_tlast == llr_tuser)
+  else $error("tlast and tuser differ");
+
+  // Status, context and credit returns
+  a_status_with_free :
+  assert property (status_valid == ctx_free)
+  else $error("status pulse and context release differ");
+
+  a_status_code :
+  assert property (status_valid |-> status_code inside {GRP_OK, GRP_MALFORMED})
+  else $error("status code %0d from the packer", status_code);
+
+  a_status_after_beat :
+  assert property (status_valid |-> $past(llr_tvalid && llr_tready && llr_tuser))
+  else $error("status pulse without a status beat");
+
+  a_rob_free_after_read :
+  assert property (rob_free == $past(rob_read))
+  else $error("reorder buffer credit does not follow a drained entry");
+
+  // Contexts allocated in order, never while held
+  a_alloc_in_order :
+  assert property (info_valid |-> info_ctx == alloc_ctx && !ctx_held[info_ctx])
+  else $error("context %0d allocated out of order or while held", info_ctx);
+
+  a_param_of_held_group :
+  assert property (param_valid |-> ctx_held[param_ctx] && !ctx_malformed[param_ctx])
+  else $error("parameters for context %0d that is free or malformed", param_ctx);
+
+  // REs only for ready groups, one per layer walk per detector
+  a_lmmse_group_ready :
+  assert property (lmmse_valid |-> ctx_held[lmmse_tag.ctx] && ctx_param_seen[lmmse_tag.ctx])
+  else $error("LMMSE RE for context %0d without parameters", lmmse_tag.ctx);
+
+  a_kbest_group_ready :
+  assert property (kbest_valid |-> ctx_held[kbest_tag.ctx] && ctx_param_seen[kbest_tag.ctx])
+  else $error("K-best RE for context %0d without parameters", kbest_tag.ctx);
+
+  a_lmmse_spacing :
+  assert property (lmmse_valid |=> !lmmse_valid [* NT_MAX - 1])
+  else $error("LMMSE REs closer than %0d cycles", NT_MAX);
+
+  a_kbest_spacing :
+  assert property (kbest_valid |=> !kbest_valid [* NT_MAX - 1])
+  else $error("K-best REs closer than %0d cycles", NT_MAX);
+
+  // Every converted RE reaches the reorder buffer, in order
+  a_lmmse_write_order :
+  assert property (write_grant[0] |-> rob_write_seq == order_seq[0][order_head[0]])
+  else $error("LMMSE entry %0d written out of order", rob_write_seq);
+
+  a_kbest_write_order :
+  assert property (write_grant[1] |-> rob_write_seq == order_seq[1][order_head[1]])
+  else $error("K-best entry %0d written out of order", rob_write_seq);
+
+  a_no_overwrite :
+  assert property (rob_write |-> !rob_ready[rob_write_seq])
+  else $error("reorder buffer entry %0d overwritten before its drain", rob_write_seq);
+
+  // Entries drain in sequence and belong to the group at the drain
+  a_read_ready :
+  assert property (rob_read |-> rob_ready[rob_read_seq])
+  else $error("reorder buffer entry %0d read before it was written", rob_read_seq);
+
+  a_read_group :
+  assert property (rob_read |-> entry_ctx[rob_read_seq] == drain_ctx)
+  else
+    $error(
+        "entry %0d of context %0d drained for context %0d",
+        rob_read_seq,
+        entry_ctx[rob_read_seq],
+        drain_ctx
+    );
+
+  a_read_index :
+  assert property (rob_read |-> entry_re_index[rob_read_seq] ==
+      ((drain_ctx == read_ctx) ? reads_in_group : RE_COUNT_W'(0)))
+  else
+    $error(
+        "entry %0d holds RE %0d of its group out of order",
+        rob_read_seq,
+        entry_re_index[rob_read_seq]
+    );
+
+  c_stall :
+  cover property (llr_tvalid && !llr_tready);
+
+  c_both_detectors_write :
+  cover property (write_grant[1] && $past(rob_write && !write_grant[1]));
+
+  c_malformed_status :
+  cover property (status_valid && status_code == GRP_MALFORMED);
+
+endmodule

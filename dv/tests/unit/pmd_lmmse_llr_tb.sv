@@ -1,0 +1,148 @@
+// LMMSE LLR unit test top
+
+module pmd_lmmse_llr_tb
+  import pmd_pkg::*;
+#(
+    parameter int unsigned NR = 4,
+    parameter int unsigned NT_MAX = 4
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                       in_valid,
+    input logic [$bits(re_tag_t)-1:0] in_tag,
+    input logic [  NT_MAX*KB_Z_W-1:0] in_x_re,
+    input logic [  NT_MAX*KB_Z_W-1:0] in_x_im,
+
+    input logic             info_valid,
+    input logic [CTX_W-1:0] info_ctx,
+    input logic [      3:0] info_layers,
+    input logic [      1:0] info_modulation,
+
+    input logic                            param_valid,
+    input logic [               CTX_W-1:0] param_ctx,
+    input logic [       NT_MAX*BETA_W-1:0] param_beta,
+    input logic [    NT_MAX*RECIP_Z_W-1:0] param_scale,
+    input logic [NT_MAX*SCALE_SHIFT_W-1:0] param_scale_shift,
+    input logic [           PAM_MAX*4-1:0] param_axis_label,
+    input logic [             Q_MAX*4-1:0] param_bit_map,
+
+    output logic                         out_valid,
+    output logic [  $bits(re_tag_t)-1:0] out_tag,
+    output logic [NT_MAX*Q_MAX*LI_W-1:0] out_llr,
+    output logic [     NT_MAX*Q_MAX-1:0] out_missing
+);
+
+  pmd_vec_if #(
+      .NT_MAX(NT_MAX)
+  ) vec (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  pmd_grp_info_if #(
+      .NT_MAX(NT_MAX)
+  ) info (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  pmd_grp_param_if #(
+      .NR    (NR),
+      .NT_MAX(NT_MAX)
+  ) param (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  pmd_llr_if #(
+      .NT_MAX(NT_MAX)
+  ) detector (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  // Unpack the RE vector
+  assign vec.valid = in_valid;
+  assign vec.tag   = re_tag_t'(in_tag);
+
+  always_comb begin
+    for (int layer = 0; layer < NT_MAX; layer++) begin
+      vec.x_re[layer] = in_x_re[layer*KB_Z_W+:KB_Z_W];
+      vec.x_im[layer] = in_x_im[layer*KB_Z_W+:KB_Z_W];
+    end
+  end
+
+  // Drive the group information broadcast
+  assign info.valid           = info_valid;
+  assign info.ctx             = info_ctx;
+  assign info.slot            = '0;
+  assign info.job_id          = '0;
+  assign info.group_index     = '0;
+  assign info.job_last        = 1'b0;
+  assign info.malformed       = 1'b0;
+  assign info.layers          = info_layers;
+  assign info.modulation      = mod_e'(info_modulation);
+  assign info.k               = '0;
+  assign info.gain            = '0;
+  assign info.clip            = '0;
+  assign info.re_count        = '0;
+  assign info.exponent        = '0;
+  assign info.input_sat_count = '0;
+  assign info.sigma_zero      = 1'b0;
+  assign info.input_sat       = 1'b0;
+  assign info.zero_layer      = '0;
+
+  // Drive the group parameter broadcast
+  assign param.valid          = param_valid;
+  assign param.ctx            = param_ctx;
+  assign param.kbest          = 1'b0;
+  assign param.rank_deficient = 1'b0;
+  assign param.recip_sat      = 1'b0;
+  assign param.mve_shift      = '0;
+  assign param.ped_shift      = '0;
+  assign param.axis_label     = param_axis_label;
+  assign param.bit_map        = param_bit_map;
+
+  always_comb begin
+    for (int row = 0; row < NT_MAX; row++) begin
+      param.perm[row]        = param.LAYER_W'(row);
+      param.beta[row]        = param_beta[row*BETA_W+:BETA_W];
+      param.scale[row]       = param_scale[row*RECIP_Z_W+:RECIP_Z_W];
+      param.scale_shift[row] = param_scale_shift[row*SCALE_SHIFT_W+:SCALE_SHIFT_W];
+      for (int column = 0; column < NR; column++) begin
+        param.f_re[row][column] = '0;
+        param.f_im[row][column] = '0;
+      end
+      for (int column = 0; column < NT_MAX; column++) begin
+        param.kb_r_re[row][column] = '0;
+        param.kb_r_im[row][column] = '0;
+      end
+    end
+  end
+
+  pmd_lmmse_llr #(
+      .NT_MAX(NT_MAX)
+  ) u_lmmse_llr (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .in   (vec),
+      .param(param),
+      .info (info),
+      .out  (detector)
+  );
+
+  // Pack the LLR interface
+  assign out_valid = detector.valid;
+  assign out_tag   = detector.tag;
+
+  always_comb begin
+    for (int layer = 0; layer < NT_MAX; layer++) begin
+      for (int b = 0; b < Q_MAX; b++) begin
+        out_llr[(layer*Q_MAX+b)*LI_W+:LI_W] = detector.llr[layer][b];
+        out_missing[layer*Q_MAX+b]          = detector.missing[layer][b];
+      end
+    end
+  end
+
+endmodule

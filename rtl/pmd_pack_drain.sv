@@ -1,0 +1,299 @@
+// Packer drain and LLR stream
+
+module pmd_pack_drain
+  import pmd_pkg::*;
+#(
+    parameter  int unsigned NT_MAX     = 4,
+    localparam int unsigned RE_BYTES   = NT_MAX * Q_MAX,
+    localparam int unsigned RE_SAT_W   = $clog2(RE_BYTES + 1),
+    localparam int unsigned RE_BYTES_W = $clog2(RE_BYTES + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Group at the drain
+    output logic       [      CTX_W-1:0] drain_ctx,
+    input  logic                         group_held,
+    input  logic                         group_malformed,
+    input  logic       [ RE_COUNT_W-1:0] group_re_count,
+    input  logic       [ RE_BYTES_W-1:0] group_re_bytes,
+    input  logic       [   JOB_ID_W-1:0] group_job_id,
+    input  logic       [GROUP_IDX_W-1:0] group_index,
+    input  logic       [      EXP_W-1:0] group_exponent,
+    input  logic       [   IN_SAT_W-1:0] group_input_sat_count,
+    input  grp_flags_t                   group_flags,
+
+    // Group whose status beat leaves next
+    output logic [     CTX_W-1:0] free_ctx,
+    output logic                  free_now,
+    input  logic [    SLOT_W-1:0] free_slot,
+    input  logic                  free_job_last,
+    input  logic                  free_kbest,
+    input  logic                  free_malformed,
+    input  logic [RE_COUNT_W-1:0] free_re_count,
+
+    // Reorder buffer read port
+    output logic                      read_enable,
+    output logic [         ROB_W-1:0] read_seq,
+    input  logic                      entry_ready,
+    input  logic [RE_BYTES*LLR_W-1:0] read_bytes,
+    input  logic [      RE_SAT_W-1:0] read_sat,
+    input  logic [               4:0] read_y_overflow,
+
+    pmd_axis_if.source    llr,
+    pmd_status_if.source  status,
+    pmd_release_if.source release_bus
+);
+
+  localparam int unsigned BEAT_BYTES = LLRS_PER_BEAT;
+  localparam int unsigned ACC_BYTES = RE_BYTES + BEAT_BYTES;
+  localparam int unsigned ACC_W = ACC_BYTES * LLR_W;
+  localparam int unsigned FILL_W = $clog2(ACC_BYTES + 1);
+  localparam int unsigned OFFSET_W = $clog2(BEAT_BYTES);
+  localparam int unsigned Y_SUM_W = IN_SAT_W;
+  localparam int unsigned FIFO_DEPTH = 2;
+
+  typedef struct packed {
+    logic [AXIS_W-1:0] data;
+    logic              last;
+    logic              user;
+  } beat_t;
+
+  // Group being drained
+  logic         [     ROB_W-1:0] drain_seq;
+  logic                          group_active;
+  logic                          group_zero;
+  logic         [RE_BYTES_W-1:0] group_bytes;
+  logic         [RE_COUNT_W-1:0] fetch_left;
+  logic         [RE_COUNT_W-1:0] append_left;
+  logic         [   Y_SUM_W-1:0] y_sum;
+  logic         [ LLR_SAT_W-1:0] sat_sum;
+
+  // RE waiting at the reorder buffer output
+  logic                          pending_valid;
+  logic                          pending_zero;
+
+  // Byte accumulator, zero above the fill level
+  logic         [     ACC_W-1:0] acc_bytes;
+  logic         [    FILL_W-1:0] acc_fill;
+  logic         [    FILL_W-1:0] fill_after_emit;
+  logic         [     ACC_W-1:0] bytes_after_emit;
+  logic         [     ACC_W-1:0] append_bytes;
+
+  // Output FIFO
+  beat_t                         fifo             [FIFO_DEPTH];
+  logic         [           1:0] fifo_count;
+  logic                          fifo_write_ptr;
+  logic                          fifo_read_ptr;
+  logic                          fifo_pop;
+  beat_t                         fifo_in;
+
+  // Step decisions
+  logic                          start;
+  logic                          fifo_space;
+  logic                          appends_done;
+  logic                          data_emit;
+  logic                          status_emit;
+  logic                          take;
+  logic                          fetch;
+  status_word_t                  status_word;
+
+  // Decide this cycle's emit, append and fetch
+  assign appends_done = append_left == '0;
+  assign start = !group_active && group_held;
+  assign fifo_space = fifo_count < 2'(FIFO_DEPTH);
+  assign data_emit = group_active && fifo_space &&
+      (acc_fill >= FILL_W'(BEAT_BYTES) || (appends_done && acc_fill != '0));
+  assign status_emit = group_active && fifo_space && appends_done && acc_fill == '0;
+  assign fill_after_emit = !data_emit ? acc_fill :
+      (acc_fill >= FILL_W'(BEAT_BYTES)) ? acc_fill - FILL_W'(BEAT_BYTES) : '0;
+  assign take = pending_valid && fill_after_emit < FILL_W'(BEAT_BYTES);
+  assign fetch = group_active && fetch_left != '0 && (!pending_valid || take) &&
+      (group_zero || entry_ready);
+  assign read_enable = fetch && !group_zero;
+  assign read_seq = drain_seq;
+
+  // Shift out a beat and append the next RE behind the remaining bytes
+  assign bytes_after_emit = data_emit ? acc_bytes >> AXIS_W : acc_bytes;
+
+  always_comb begin
+    append_bytes = '0;
+    for (int position = 0; position < RE_BYTES; position++) begin
+      if (!pending_zero && RE_BYTES_W'(position) < group_bytes) begin
+        append_bytes[position*LLR_W+:LLR_W] = read_bytes[position*LLR_W+:LLR_W];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      acc_fill <= '0;
+    end else if (take) begin
+      acc_fill <= fill_after_emit + FILL_W'(group_bytes);
+    end else begin
+      acc_fill <= fill_after_emit;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      acc_bytes <= '0;
+    end else if (take) begin
+      acc_bytes <= bytes_after_emit | (append_bytes << (LLR_W * fill_after_emit[OFFSET_W-1:0]));
+    end else begin
+      acc_bytes <= bytes_after_emit;
+    end
+  end
+
+  // Walk the groups in context order
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drain_ctx     <= '0;
+      drain_seq     <= '0;
+      group_active  <= 1'b0;
+      group_zero    <= 1'b0;
+      group_bytes   <= '0;
+      fetch_left    <= '0;
+      append_left   <= '0;
+      pending_valid <= 1'b0;
+      pending_zero  <= 1'b0;
+      y_sum         <= '0;
+      sat_sum       <= '0;
+    end else begin
+      if (start) begin
+        group_active <= 1'b1;
+        group_zero   <= group_malformed;
+        group_bytes  <= group_re_bytes;
+        fetch_left   <= group_re_count;
+        append_left  <= group_re_count;
+        y_sum        <= '0;
+        sat_sum      <= '0;
+      end
+      if (status_emit) begin
+        group_active <= 1'b0;
+        drain_ctx    <= drain_ctx + 1'b1;
+      end
+      if (fetch) begin
+        fetch_left   <= fetch_left - 1'b1;
+        pending_zero <= group_zero;
+      end
+      if (read_enable) begin
+        drain_seq <= drain_seq + 1'b1;
+      end
+      if (fetch) begin
+        pending_valid <= 1'b1;
+      end else if (take) begin
+        pending_valid <= 1'b0;
+      end
+      if (take) begin
+        append_left <= append_left - 1'b1;
+      end
+      if (take && !pending_zero) begin
+        y_sum   <= saturating_add_y(y_sum, read_y_overflow);
+        sat_sum <= saturating_add_sat(sat_sum, read_sat);
+      end
+    end
+  end
+
+  function automatic logic [Y_SUM_W-1:0] saturating_add_y(logic [Y_SUM_W-1:0] sum,
+                                                          logic [4:0] count);
+    logic [Y_SUM_W:0] total;
+    total = {1'b0, sum} + (Y_SUM_W + 1)'(count);
+    return total[Y_SUM_W] ? '1 : total[Y_SUM_W-1:0];
+  endfunction
+
+  function automatic logic [LLR_SAT_W-1:0] saturating_add_sat(logic [LLR_SAT_W-1:0] sum,
+                                                              logic [RE_SAT_W-1:0] count);
+    logic [LLR_SAT_W:0] total;
+    total = {1'b0, sum} + (LLR_SAT_W + 1)'(count);
+    return total[LLR_SAT_W] ? '1 : total[LLR_SAT_W-1:0];
+  endfunction
+
+  // Build the group status word
+  always_comb begin
+    logic [IN_SAT_W:0] input_sat;
+    input_sat               = {1'b0, group_input_sat_count} + (IN_SAT_W + 1)'(y_sum);
+    status_word             = '0;
+    status_word.job_id      = group_job_id;
+    status_word.group_index = group_index;
+    if (group_zero) begin
+      status_word.code = GRP_MALFORMED;
+    end else begin
+      status_word.code             = GRP_OK;
+      status_word.flags            = group_flags;
+      status_word.flags.y_overflow = y_sum != '0;
+      status_word.flags.llr_sat    = sat_sum != '0;
+      status_word.exponent         = group_exponent;
+      status_word.input_sat_count  = input_sat[IN_SAT_W] ? '1 : input_sat[IN_SAT_W-1:0];
+      status_word.llr_sat_count    = sat_sum;
+    end
+  end
+
+  // Queue data and status beats
+  always_comb begin
+    fifo_in.data = status_emit ? AXIS_W'(status_word) : acc_bytes[AXIS_W-1:0];
+    fifo_in.last = status_emit;
+    fifo_in.user = status_emit;
+  end
+
+  assign fifo_pop = llr.tvalid && llr.tready;
+
+  always_ff @(posedge clk) begin
+    if (data_emit || status_emit) begin
+      fifo[fifo_write_ptr] <= fifo_in;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fifo_count     <= '0;
+      fifo_write_ptr <= 1'b0;
+      fifo_read_ptr  <= 1'b0;
+    end else begin
+      fifo_count <= fifo_count + 2'(data_emit || status_emit) - 2'(fifo_pop);
+      if (data_emit || status_emit) begin
+        fifo_write_ptr <= !fifo_write_ptr;
+      end
+      if (fifo_pop) begin
+        fifo_read_ptr <= !fifo_read_ptr;
+      end
+    end
+  end
+
+  // Drive the stream. Valid is forced low while reset is asserted, because the
+  // count register only clears at the first clock edge of the reset.
+  assign llr.tvalid = rst_n && fifo_count != '0;
+  assign llr.tdata  = fifo[fifo_read_ptr].data;
+  assign llr.tlast  = fifo[fifo_read_ptr].last;
+  assign llr.tuser  = fifo[fifo_read_ptr].user;
+
+  // Release the context after its status beat has left
+  assign free_now   = fifo_pop && fifo[fifo_read_ptr].user;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      free_ctx             <= '0;
+      status.valid         <= 1'b0;
+      release_bus.ctx_free <= 1'b0;
+      release_bus.rob_free <= 1'b0;
+    end else begin
+      if (free_now) begin
+        free_ctx <= free_ctx + 1'b1;
+      end
+      status.valid         <= free_now;
+      release_bus.ctx_free <= free_now;
+      release_bus.rob_free <= read_enable;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (free_now) begin
+      status.slot     <= free_slot;
+      status.code     <= free_malformed ? GRP_MALFORMED : GRP_OK;
+      status.job_last <= free_job_last;
+      status.kbest    <= free_kbest && !free_malformed;
+      status.re_count <= free_re_count;
+    end
+  end
+
+endmodule
