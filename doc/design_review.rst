@@ -1,0 +1,147 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who had only the
+requirements and the plan, and a second review of the plan followed. Each finding below
+gives the failing case, its severity, the fix in the design and the test or run that
+covers it. A finding marked "not yet covered" has its fix in the specification, and its
+test waits for the unit that it needs.
+
+Architecture review
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR1
+     - Handset, 12-RE groups, G0 K-best then G1 and G2 LMMSE. G2 reaches the packer
+       before G0's last RE, and per-detector parameter registers chosen by parity let
+       G2's parameters overwrite G0's. Output backpressure does the same with one
+       detector.
+     - high
+     - Every RE carries its group's context index, and every RE-path unit finds its
+       parameters by that index. A context is freed only after its status beat has
+       left.
+     - not yet covered
+   * - DR2
+     - Back-to-back jobs with falling K, modulation or layer count: a later RE gains
+       cycles at sorted or bypassed levels and reaches a sorter engine still in use.
+     - high
+     - Fixed level latency within a speed class, one busy counter per engine at the RE
+       issue, and a drain of the K-best path when K falls from above 8 to 8 or less.
+     - not yet covered (K-best path not built)
+   * - DR3
+     - K-best scale including the gain while the packer applies it again, and a missing
+       counter-hypothesis scaled by a gain below one.
+     - medium
+     - K-best scale 1/(Es sigma_e^2), the gain applied once in the packer, and missing
+       hypotheses forced to the clip after the gain.
+     - not yet covered
+   * - DR4
+     - y shifted by the exponent of H saturates for most REs at 16-QAM and above.
+     - medium
+     - y carries 4 guard bits (handset) or 5 (CPE) above the full scale of H, and the
+       overflows that remain are counted.
+     - not yet covered
+   * - DR5
+     - A reorder buffer sized from the latency difference of the two detectors throttles
+       a K-best-only job.
+     - medium
+     - Size from the slowest issue-to-drain latency over the fastest interval, plus
+       credit return and output slack.
+     - not yet covered
+   * - DR6
+     - A queued job that is aborted or rejected leaves the queue while its packets still
+       arrive, so the next job's groups are taken as malformed.
+     - high
+     - Rejected and aborted jobs keep their place as placeholders, a descriptor whose ID
+       is held in a slot is rejected, and packets are matched to jobs by ID.
+     - not yet covered
+   * - DR7
+     - CPE completion raised before a late write error response on the last LLR burst,
+       and a descriptor-fetch error with no job to complete.
+     - high
+     - Status after the group's write responses, completion after the last one, and a
+       fetch error halts the ring with its own interrupt cause.
+     - not yet covered (DMA not built)
+   * - DR8
+     - A soft reset in mid-packet drops a stream handshake and leaves bursts unfinished.
+     - high
+     - One reset for the whole block, recovery from a stuck job by abort.
+     - not yet covered
+   * - DR9
+     - Abort by slot hits a refilled slot, an abort at the last status beat gives two
+       outcomes, and a submit that waits for a free slot deadlocks the CPU.
+     - medium
+     - Abort by job ID, effective only before the last status beat leaves; a submit with
+       no free slot returns PSLVERR and sets a sticky bit; the completion FIFO is as deep
+       as the slots.
+     - not yet covered
+   * - DR10
+     - A fault found at ingest reaches its in-order status word after more than 2,000
+       cycles.
+     - high
+     - Every fault is captured when it is detected, with per-code counters and an
+       interrupt cause.
+     - not yet covered
+   * - DR11
+     - Two CORDIC micro-rotations per stage miss the clock, and a chained column step at
+       one per stage exceeds the group period.
+     - medium
+     - One micro-rotation per stage, rotations ordered as a tree, and a QRD stage that
+       holds several groups.
+     - not yet covered
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - SR1
+     - A packet with an unknown job ID ends the running job early and then every queued
+       job, because each is ended by a packet that is not its own.
+     - high
+     - Only a packet of a job queued behind the running one ends it early. Any other
+       foreign packet is dropped as stray, and missing groups are found from the group
+       index.
+     - not yet covered
+   * - SR2
+     - A rejected or aborted last job waits for a packet of another job to retire, so it
+       never completes, and four of them block every submit.
+     - high
+     - Placeholders complete in order without waiting for any packet, packets whose ID is
+       in no slot are dropped, and an ID held in a slot cannot be reused.
+     - not yet covered
+   * - SR3
+     - The shared exponent taken from H alone lets sigma_e overflow in a deep fade, so a
+       noise-only group is weighted as data.
+     - medium
+     - The exponent is taken from the larger of the largest channel component and sigma.
+     - not yet covered
+   * - SR4
+     - A zero-energy layer searched last lets one parent fill the K-best list, so its bits
+       and those of the other layers lack counter-hypotheses and are clipped.
+     - medium
+     - The levels of a zero-energy layer keep one child per parent with the PED
+       unchanged, and the layer's LLRs are zero from both detectors.
+     - not yet covered (K-best path not built)
+   * - SR5
+     - After an abort the groups of the job that hold contexts get no status beat, so
+       their contexts are never freed and the block hangs after a few aborts.
+     - high
+     - Every group of an aborted job that holds a context sends one ABORTED status beat
+       in order and frees its context. Groups not yet read send nothing.
+     - not yet covered (abort of a running job not built)
