@@ -286,7 +286,8 @@ For original layer l the sorted layer is the j with ``perm[j] = l``. Each LLR v 
 group becomes:
 
 1. 0 when layer l is ZERO_LAYER.
-2. Otherwise ``+clip`` or ``-clip`` by the sign of v when the hypothesis is missing.
+2. Otherwise, when the hypothesis is missing, ``+clip`` if v is positive and ``-clip``
+   if not.
 3. Otherwise ``g = rnd(v * gain, 12)`` clamped to [-clip, +clip]. A value changed by the
    clamp counts as a saturated LLR.
 

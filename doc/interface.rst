@@ -279,9 +279,10 @@ A MATCH packet whose ``beats`` field differs from the expected payload length, o
 PKT_LENGTH). Beats beyond the expected length are dropped up to ``tlast``, and a packet
 that ends early is not waited for beyond its ``tlast``.
 
-While the block has no started job with input left, both streams are held with
-``tready`` low. Ingest starts the next job as soon as the previous job's input is finished,
-independently of how far that job's groups are through the block.
+While no job is started, headers are still read and classified, so a packet that arrives
+before its job is submitted is dropped as STRAY. Ingest starts the next job as soon as the
+previous job's input is finished, independently of how far that job's groups are through
+the block.
 
 Faults
 ~~~~~~
@@ -426,7 +427,9 @@ A bit-label entry describes one modulation. The axis-label word holds one nibble
 level, level 0 (most negative) in bits 3:0, whose low bits give that level's axis bits
 (bit 0 is axis bit 0). The bit-map word holds one nibble per symbol bit b, in bits
 4b+3 to 4b: bit 2 is the axis (0 real, 1 imaginary) and bits 1:0 the axis bit index. Only
-the first PAM-levels nibbles and the first Q nibbles are used.
+the first PAM-levels nibbles and the first Q nibbles are used. Firmware must load axis
+labels that give every axis bit both values, and a bit map that names axis bits below Q/2.
+Other tables give bounded LLRs whose values are not specified.
 
 Tables may be written at any time. A group reads its threshold once, when the QRD result
 is passed to the selector, and its bit labels once, when its parameters are made ready.
