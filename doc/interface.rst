@@ -259,14 +259,15 @@ and expects its groups in order. For each expected group it classifies the packe
 head of each stream by its header:
 
 * MATCH: the job ID of the expected job, the expected group index and the stream's type.
-* AHEAD: the expected job's ID with a higher group index, or the job ID of a job queued
-  behind the expected job that is not a placeholder.
-* STRAY: anything else (a lower group index, a wrong type, or a job ID that is neither the
-  expected job's nor that of a queued job).
+* AHEAD: the stream's type with the expected job's ID and a higher group index, or with the
+  job ID of a job queued behind the expected job that is not a placeholder.
+* STRAY: anything else (a lower group index, a wrong type whatever the job ID and group
+  index, or a job ID that is neither the expected job's nor that of a queued job).
 
-A STRAY packet is dropped whole, up to its ``tlast``, its fault (PKT_STRAY) is captured,
-and the stream's next header is classified. When both streams hold a MATCH the group is
-read. When either holds an AHEAD packet, the expected group is MALFORMED, a MATCH packet
+A STRAY packet is dropped whole, up to its ``tlast``, its fault (PKT_STRAY, with the job
+ID and group index of the dropped header) is captured, and the stream's next header is
+classified. The expected group is decided once both streams present a header that is not
+STRAY. When both hold a MATCH the group is read. When either holds an AHEAD packet, the expected group is MALFORMED, a MATCH packet
 on the other stream is dropped, the packet that was AHEAD is kept, and the next group is
 expected. When the expected job has no groups left, or a packet is AHEAD with another
 job's ID and every remaining group of the expected job has been reported MALFORMED, the
@@ -279,8 +280,9 @@ A MATCH packet whose ``beats`` field differs from the expected payload length, o
 PKT_LENGTH). Beats beyond the expected length are dropped up to ``tlast``, and a packet
 that ends early is not waited for beyond its ``tlast``.
 
-While no job is started, headers are still read and classified, so a packet that arrives
-before its job is submitted is dropped as STRAY. Ingest starts the next job as soon as the
+While no job is started, ingest takes at most two beats of each stream into its input
+buffer and then holds ``tready`` low. Those beats are classified when the next job starts.
+Ingest starts the next job as soon as the
 previous job's input is finished, independently of how far that job's groups are through
 the block.
 
@@ -290,7 +292,10 @@ Faults
 Every fault is captured when it is detected: the fault capture register holds the first
 fault's code, job ID and group index until firmware clears it, the counter of the fault's
 code counts every occurrence, and the FAULT interrupt cause is set. Capture happens within
-2,000 cycles of the block accepting the faulty descriptor or input beat.
+2,000 cycles of the block accepting the faulty descriptor or input beat, provided that the
+LLR stream is not held off for longer than that. A group raises INPUT_SAT at most once
+from ingest and once from the RE issue, and a MALFORMED group raises only its packet
+fault.
 
 ====== ================ ================================ ====================================
 Code   Name             Detected                         Outcome

@@ -14,7 +14,7 @@ interface pmd_job_if (
   logic  [  SLOT_W-1:0] slot;
   logic                 placeholder;
 
-  // Jobs queued behind the one at ingest, used for resync
+  // Queued jobs behind the one at ingest that are not placeholders
   logic  [   SLOTS-1:0] pending_valid;
   logic  [JOB_ID_W-1:0] pending_id    [SLOTS];
 
