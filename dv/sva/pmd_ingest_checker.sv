@@ -1,0 +1,160 @@
+// Ingest checker
+
+module pmd_ingest_checker #(
+    parameter int unsigned NR = 4,
+    parameter int unsigned NT_MAX = 4,
+    parameter int unsigned FAULT_DEPTH = 8,
+    localparam int unsigned HELD_W = $clog2(pmd_pkg::CTX + 1),
+    localparam int unsigned FAULT_COUNT_W = $clog2(FAULT_DEPTH + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Input streams
+    input logic        ch_tvalid,
+    input logic        ch_tready,
+    input logic [63:0] ch_tdata,
+    input logic        ch_tlast,
+    input logic        re_tvalid,
+    input logic        re_tready,
+    input logic [63:0] re_tdata,
+    input logic        re_tlast,
+
+    // QRD handshake and payload
+    input logic                                   qrd_valid,
+    input logic                                   qrd_ready,
+    input logic        [      pmd_pkg::CTX_W-1:0] qrd_ctx,
+    input logic        [   pmd_pkg::JOB_ID_W-1:0] qrd_job_id,
+    input logic        [pmd_pkg::GROUP_IDX_W-1:0] qrd_group_index,
+    input logic        [       pmd_pkg::QR_W-2:0] qrd_sigma_e,
+    input logic signed [       pmd_pkg::QR_W-1:0] qrd_h_re       [NR][NT_MAX],
+    input logic signed [       pmd_pkg::QR_W-1:0] qrd_h_im       [NR][NT_MAX],
+
+    // Contexts, RE buffer and fault queue
+    input logic                       info_valid,
+    input logic [         HELD_W-1:0] held,
+    input logic                       ctx_free,
+    input logic                       re_write,
+    input logic [pmd_pkg::RE_BUF_W:0] write_pointer,
+    input logic [pmd_pkg::RE_BUF_W:0] commit_pointer,
+    input logic [pmd_pkg::RE_BUF_W:0] read_pointer,
+    input logic [  FAULT_COUNT_W-1:0] fault_count,
+    input logic [  FAULT_COUNT_W-1:0] fault_pushes,
+
+    // Job interface
+    input logic start_valid,
+    input logic start_ready,
+    input logic done_valid
+);
+
+  import pmd_pkg::*;
+
+  logic [RE_BUF_W:0] occupancy;
+  logic [RE_BUF_W:0] committed;
+  logic [2*NR*NT_MAX*QR_W-1:0] qrd_h_flat;
+
+  // Flatten the channel so that its history can be compared
+  always_comb begin
+    for (int r = 0; r < NR; r++) begin
+      for (int l = 0; l < NT_MAX; l++) begin
+        qrd_h_flat[QR_W*(2*(r*NT_MAX+l))+:QR_W]   = qrd_h_re[r][l];
+        qrd_h_flat[QR_W*(2*(r*NT_MAX+l)+1)+:QR_W] = qrd_h_im[r][l];
+      end
+    end
+  end
+
+  assign occupancy = write_pointer - read_pointer;
+  assign committed = commit_pointer - read_pointer;
+
+  default clocking @(posedge clk);
+  endclocking
+
+  // Skip time 0, where random initial values can show a clock edge before reset is driven
+  default disable iff (!rst_n || $time == 0);
+
+  // No transfer is accepted in reset
+  a_ch_ready_in_reset :
+  assert property (@(posedge clk) disable iff ($time == 0) !rst_n |-> !ch_tready)
+  else $error("ch_tready high in reset");
+
+  a_re_ready_in_reset :
+  assert property (@(posedge clk) disable iff ($time == 0) !rst_n |-> !re_tready)
+  else $error("re_tready high in reset");
+
+  a_start_ready_in_reset :
+  assert property (@(posedge clk) disable iff ($time == 0) !rst_n |-> !start_ready)
+  else $error("job start_ready high in reset");
+
+  // Sources hold a beat until it is taken
+  a_ch_valid_held :
+  assert property (ch_tvalid && !ch_tready |=> ch_tvalid && $stable(ch_tdata) && $stable(ch_tlast))
+  else $error("channel beat changed before it was taken");
+
+  a_re_valid_held :
+  assert property (re_tvalid && !re_tready |=> re_tvalid && $stable(re_tdata) && $stable(re_tlast))
+  else $error("RE beat changed before it was taken");
+
+  // The QRD offer holds until taken
+  a_qrd_valid_held :
+  assert property (qrd_valid && !qrd_ready |=> qrd_valid)
+  else $error("QRD valid dropped without a handshake");
+
+  a_qrd_payload_held :
+  assert property (qrd_valid && !qrd_ready |=> $stable(
+      qrd_ctx
+  ) && $stable(
+      qrd_job_id
+  ) && $stable(
+      qrd_group_index
+  ) && $stable(
+      qrd_sigma_e
+  ) && $stable(
+      qrd_h_flat
+  ))
+  else $error("QRD payload changed while offered");
+
+  // Context count
+  a_held_bound :
+  assert property (held <= HELD_W'(CTX))
+  else $error("%0d contexts held", held);
+
+  a_free_of_held :
+  assert property (ctx_free |-> held != '0 || info_valid)
+  else $error("context freed while none is held");
+
+  // RE buffer
+  a_re_buffer_bound :
+  assert property (occupancy <= (RE_BUF_W + 1)'(RE_BUF_DEPTH))
+  else $error("RE buffer holds %0d slots", occupancy);
+
+  a_re_write_free_slot :
+  assert property (re_write |-> occupancy < (RE_BUF_W + 1)'(RE_BUF_DEPTH))
+  else $error("RE written into a slot not yet read");
+
+  a_commit_behind_write :
+  assert property (committed <= occupancy)
+  else $error("commit pointer ahead of the write pointer");
+
+  // Fault queue never overflows, so every fault is counted
+  a_fault_queue_bound :
+  assert property ((FAULT_COUNT_W + 1)'(fault_count) + (FAULT_COUNT_W + 1)'(fault_pushes) <=
+                   (FAULT_COUNT_W + 1)'(FAULT_DEPTH))
+  else $error("fault queue overflow, %0d held and %0d pushed", fault_count, fault_pushes);
+
+  // Job handshake
+  a_start_valid_held :
+  assert property (start_valid && !start_ready |=> start_valid)
+  else $error("job start withdrawn");
+
+  c_ch_stall :
+  cover property (ch_tvalid && !ch_tready);
+  c_contexts_full :
+  cover property (held == HELD_W'(CTX));
+  c_re_buffer_full :
+  cover property (occupancy == (RE_BUF_W + 1)'(RE_BUF_DEPTH));
+  c_qrd_wait :
+  cover property (qrd_valid && !qrd_ready);
+  c_done :
+  cover property (done_valid);
+
+endmodule

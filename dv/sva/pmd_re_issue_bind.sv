@@ -1,0 +1,21 @@
+// RE issue checker bind
+
+bind pmd_re_issue pmd_re_issue_checker #(
+    .RE_INTERVAL(RE_INTERVAL)
+) u_re_issue_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .info_valid    (info.valid),
+    .info_ctx      (info.ctx),
+    .info_malformed(info.malformed),
+    .param_valid   (param.valid),
+    .param_ctx     (param.ctx),
+    .rob_free      (release_bus.rob_free),
+    .re_valid      (re.valid),
+    .re_ctx        (re.tag.ctx),
+    .re_last       (re.tag.last),
+    .held          (held),
+    .issue         (issue),
+    .read_pointer  (rebuf.read_pointer),
+    .commit_pointer(rebuf.commit_pointer)
+);
