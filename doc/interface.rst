@@ -248,8 +248,11 @@ pushed. A slot is released when firmware pops its completion record, so the comp
 FIFO, as deep as the slots, never overflows.
 
 Completion codes: 0 OK (every group OK), 1 DESC_ERROR (placeholder), 2 GROUP_ERROR (at
-least one group MALFORMED), 3 ABORTED, 4 BUS_ERROR (CPE). The record also counts the
-job's groups whose status was not OK.
+least one group MALFORMED), 3 ABORTED, 4 BUS_ERROR (CPE). When several apply, the first in
+the order DESC_ERROR, ABORTED (the job was aborted or a group was ABORTED), BUS_ERROR,
+GROUP_ERROR is reported. The record also counts the job's groups whose status was not OK,
+saturating at 65535. Records are pushed at most one per cycle, and a record is pushed
+within five cycles of becoming eligible.
 
 Matching packets to jobs
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -336,7 +339,10 @@ cycle in which the write completes. The result is reported in ABORT_STATUS:
 * An ID in no slot, or a job whose last status beat has left, is reported not found and
   nothing changes.
 
-An abort written in the same cycle as the job's last status beat handshake is too late.
+An abort written in the same cycle as the job's last status beat handshake is too late. An
+abort of a job that is already aborted, or of an ID held only by placeholders, is not
+found. An abort that takes effect completes the job ABORTED even when its last group was
+OK, and it wins over a job start in the same cycle.
 
 CPE DMA
 ~~~~~~~
@@ -415,13 +421,25 @@ A record pushed in the cycle of a read is returned by a later read.
 ABORT_STATUS.DONE is set in the cycle after the ABORT write and FOUND tells whether the
 abort took effect. A new ABORT write replaces the previous status.
 
+Command and write-1-to-clear bits (JOB_SUBMIT, ABORT, STATUS bit 0, IRQ_CLEAR,
+FAULT_CAPTURE bit 0, STAT_CLEAR, RING_CTRL) act only when ``pstrb[0]`` is set, and a
+FAULT_COUNT write clears its counter when ``pstrb[1:0]`` is not zero. Reads of write-only
+registers return zero and writes to read-only registers are ignored, both without
+``pslverr``.
+
 FAULT_CAPTURE is loaded by the first fault while VALID is clear. Of several faults in one
-cycle, the lowest fault code is captured. Every fault increments its counter, and a
+cycle, the lowest fault code is captured, and among equal codes the first source in the
+order job queue, ingest, RE issue, QRD, DMA. Clearing VALID zeroes the register, and a
+fault in the cycle of the clear is captured. Every fault increments its counter, and a
 counter written in the cycle of an increment reads zero afterwards.
 
 IRQ_STATUS.FAULT is set by every fault and IRQ_STATUS.SUBMIT_OVERFLOW by a refused submit.
 When a cause is set and cleared in the same cycle it stays set. ``irq`` is the OR of
-IRQ_STATUS and IRQ_ENABLE, bit by bit, registered.
+IRQ_STATUS and IRQ_ENABLE, bit by bit, registered, and it is low from the first cycle of
+reset.
+
+The statistics counters wrap, and STAT_CLEAR wins over an increment in the same cycle.
+STAT_RES counts the REs of every group whose status beat left, MALFORMED groups included.
 
 Thresholds are bytes in the selection metric's format (unsigned, 3 fraction bits). Each
 modulation has eight bucket bytes. A group is detected by LMMSE in automatic mode when its

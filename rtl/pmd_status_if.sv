@@ -7,7 +7,7 @@ interface pmd_status_if (
 
   import pmd_pkg::*;
 
-  // One pulse per group status beat that has left the block
+  // One pulse in the cycle after each group status beat handshake
   logic                       valid;
   logic      [    SLOT_W-1:0] slot;
   grp_code_e                  code;
