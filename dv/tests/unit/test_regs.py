@@ -1,0 +1,749 @@
+"""Register file tests."""
+
+import os
+import random
+import re
+from pathlib import Path
+
+import cocotb
+import pytest
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+
+import ctrl_bench
+import pmd_sim
+from ctrl_bench import (
+    ABORT,
+    ABORT_STATUS,
+    BUILD,
+    COMPLETION,
+    COMPLETION_LEVEL,
+    CTRL,
+    FAULT_CAPTURE,
+    FAULT_COUNT,
+    ID,
+    ID_VALUE,
+    IRQ_CLEAR,
+    IRQ_ENABLE,
+    IRQ_FAULT,
+    IRQ_RING_HALT,
+    IRQ_STATUS,
+    IRQ_SUBMIT_OVERFLOW,
+    JOB_SUBMIT,
+    JOB_WORD,
+    LABEL,
+    RING_BASE_HI,
+    RING_BASE_LO,
+    RING_CTRL,
+    RING_HEAD,
+    RING_SIZE,
+    RING_TAIL,
+    STAT_CLEAR,
+    STAT_GROUPS_KBEST,
+    STAT_GROUPS_LMMSE,
+    STAT_JOBS,
+    STAT_RES,
+    STATUS,
+    THRESHOLD,
+    ApbPort,
+    apb_host,
+    idle_apb,
+    mapped_words,
+    merge,
+    reset,
+    start_clock,
+    table_words,
+)
+
+SOURCES = 5
+FAULT_CODES = 16
+
+
+def _cpe():
+    return os.environ.get("PMD_CPE") == "1"
+
+
+def _build_value(cpe):
+    nr, layers = (8, 8) if cpe else (4, 4)
+    return nr | layers << 4 | 4 << 8 | 8 << 12 | int(cpe) << 16
+
+
+def _quiet_inputs(dut):
+    idle_apb(dut)
+    dut.submit_accept.value = 1
+    dut.abort_done.value = 0
+    dut.abort_found.value = 0
+    dut.completion_push.value = 0
+    dut.completion.value = 0
+    dut.completion_level.value = 0
+    dut.slots_used.value = 0
+    dut.ingest_busy.value = 0
+    dut.threshold_bank.value = 0
+    dut.threshold_mod.value = 0
+    dut.threshold_bucket.value = 0
+    dut.label_bank.value = 0
+    dut.label_mod.value = 0
+    dut.ring_head.value = 0
+    dut.ring_halt.value = 0
+    dut.fault_valid.value = 0
+    dut.fault_code.value = 0
+    dut.fault_job_id.value = 0
+    dut.fault_group.value = 0
+    dut.status_valid.value = 0
+    dut.status_slot.value = 0
+    dut.status_code.value = 0
+    dut.status_job_last.value = 0
+    dut.status_kbest.value = 0
+    dut.status_re_count.value = 0
+
+
+async def _start(dut):
+    _quiet_inputs(dut)
+    dut.rst_n.value = 0
+    start_clock(dut)
+    await reset(dut)
+
+
+def _reset_value(offset, cpe):
+    if offset == ID:
+        return ID_VALUE
+    if offset == BUILD:
+        return _build_value(cpe)
+    return 0
+
+
+@cocotb.test()
+async def register_map_after_reset(dut):
+    """Every word reads its reset value, and unmapped words return PSLVERR."""
+    cpe = _cpe()
+    await _start(dut)
+    host = apb_host(dut)
+    mapped = mapped_words(cpe)
+    tables = set(table_words(THRESHOLD)) | set(table_words(LABEL))
+    checked = 0
+
+    # Read every word of the 4 KB space
+    for offset in range(0, 0x1000, 4):
+        error = offset not in mapped
+        value = int.from_bytes(await host.read(offset, error_expected=error), "little")
+        if error:
+            assert value == 0, f"unmapped {offset:#05x} read {value:#x}"
+        elif offset not in tables:
+            expected = _reset_value(offset, cpe)
+            assert value == expected, f"{offset:#05x} reset value {value:#x}, expected {expected:#x}"
+        checked += 1
+        if checked % 256 == 0:
+            dut._log.info("%d words read", checked)
+
+    # Write ones to every unmapped word, which must change nothing
+    for offset in range(0, 0x1000, 4):
+        if offset not in mapped:
+            await host.write(offset, 0xFFFFFFFF, error_expected=True)
+    for offset in sorted(mapped - tables):
+        if offset == COMPLETION:
+            continue
+        value = int.from_bytes(await host.read(offset), "little")
+        assert value == _reset_value(offset, cpe), f"{offset:#05x} changed by unmapped writes: {value:#x}"
+    dut._log.info("%d mapped and %d unmapped words checked", len(mapped), 1024 - len(mapped))
+
+
+@cocotb.test()
+async def read_write_with_strobes(dut):
+    """RW registers and tables keep strobed bytes, and the look-up ports follow the tables."""
+    cpe = _cpe()
+    rng = random.Random(cocotb.RANDOM_SEED)
+    await _start(dut)
+    host = apb_host(dut)
+
+    # Writable fields of each RW word
+    masks = {CTRL: 0x3 if cpe else 0x1, IRQ_ENABLE: 0xF}
+    masks.update({JOB_WORD + 4 * index: 0xFFFFFFFF for index in range(16)})
+    masks.update({offset: 0xFFFFFFFF for offset in table_words(THRESHOLD)})
+    for offset in table_words(LABEL):
+        masks[offset] = 0xFFFFFF if offset & 4 else 0xFFFFFFFF
+    if cpe:
+        masks.update({RING_BASE_LO: 0xFFFFFFC0, RING_BASE_HI: 0xFFFFFFFF, RING_SIZE: 0x1FF, RING_TAIL: 0x1FF})
+
+    # Tables are not reset, so load them whole first
+    expected = {offset: 0 for offset in masks}
+    for offset in table_words(THRESHOLD) + table_words(LABEL):
+        data = rng.getrandbits(32)
+        await host.write(offset, data)
+        expected[offset] = data & masks[offset]
+
+    for step in range(600):
+        offset = rng.choice(sorted(masks))
+        data = rng.getrandbits(32)
+        strobe = rng.randrange(16)
+        await host.write(offset, data, strb=strobe)
+        expected[offset] = merge(expected[offset], data, strobe) & masks[offset]
+        if rng.random() < 0.3:
+            check = rng.choice(sorted(masks))
+            value = int.from_bytes(await host.read(check), "little")
+            assert value == expected[check], f"{check:#05x} read {value:#x}, expected {expected[check]:#x}"
+        if step % 200 == 199:
+            dut._log.info("%d strobed writes", step + 1)
+
+    for offset in sorted(masks):
+        value = int.from_bytes(await host.read(offset), "little")
+        assert value == expected[offset], f"{offset:#05x} read {value:#x}, expected {expected[offset]:#x}"
+
+    # Look up every table entry through the read ports
+    await FallingEdge(dut.clk)
+    for bank in range(2):
+        for mod in range(4):
+            dut.label_bank.value = bank
+            dut.label_mod.value = mod
+            for bucket in range(8):
+                dut.threshold_bank.value = bank
+                dut.threshold_mod.value = mod
+                dut.threshold_bucket.value = bucket
+                await ReadOnly()
+                if mod < 3:
+                    word = expected[THRESHOLD + 0x20 * bank + 8 * mod + 4 * (bucket // 4)]
+                    byte = (word >> (8 * (bucket % 4))) & 0xFF
+                    axis = expected[LABEL + 0x20 * bank + 8 * mod]
+                    bit_map = expected[LABEL + 0x20 * bank + 8 * mod + 4]
+                else:
+                    byte = axis = bit_map = 0
+                assert int(dut.threshold.value) == byte, f"threshold bank {bank} mod {mod} bucket {bucket}"
+                assert int(dut.axis_label.value) == axis, f"axis labels bank {bank} mod {mod}"
+                assert int(dut.bit_map.value) == bit_map, f"bit map bank {bank} mod {mod}"
+                await FallingEdge(dut.clk)
+
+    # Outputs follow CTRL and the ring registers
+    assert int(dut.kbest_clk_force.value) == expected[CTRL] & 1
+    if cpe:
+        assert int(dut.ring_enable.value) == expected[CTRL] >> 1 & 1
+        assert int(dut.ring_base.value) == expected[RING_BASE_HI] << 32 | expected[RING_BASE_LO]
+        assert int(dut.ring_size.value) == expected[RING_SIZE]
+        assert int(dut.ring_tail.value) == expected[RING_TAIL]
+    else:
+        assert int(dut.ring_enable.value) == 0 and int(dut.ring_base.value) == 0
+    dut._log.info("%d registers and %d table entries checked", len(masks), 2 * 3 * 8)
+
+
+@cocotb.test()
+async def submit_abort_and_pop_commands(dut):
+    """JOB_SUBMIT, ABORT and COMPLETION reach the queue in the access cycle only."""
+    rng = random.Random(cocotb.RANDOM_SEED)
+    await _start(dut)
+    apb = ApbPort(dut)
+    image = [rng.getrandbits(32) for _ in range(16)]
+    for index, word in enumerate(image):
+        await apb.write(JOB_WORD + 4 * index, word)
+    checks = 0
+    for data, strobe, accept, fires in [(1, 0xF, 1, 1), (0, 0xF, 1, 0), (1, 0xE, 1, 0), (3, 0x1, 1, 1), (1, 0xF, 0, 1)]:
+        dut.submit_accept.value = accept
+        await FallingEdge(dut.clk)
+        task = cocotb.start_soon(apb.write(JOB_SUBMIT, data, strobe=strobe, error=int(fires and not accept)))
+        pulses = []
+        image_ok = True
+        for _ in range(4):
+            await ReadOnly()
+            pulses.append(int(dut.submit_valid.value))
+            if int(dut.submit_valid.value):
+                staged = int(dut.submit_image.value)
+                image_ok = all((staged >> (32 * index)) & 0xFFFFFFFF == word for index, word in enumerate(image))
+            await FallingEdge(dut.clk)
+        await task
+        assert sum(pulses) == fires, f"submit data {data} strobe {strobe:#x}: {sum(pulses)} pulses"
+        assert image_ok, "submitted image differs from the staging words"
+        overflow = await apb.read(STATUS) & 1
+        assert overflow == int(fires and not accept), f"SUBMIT_OVERFLOW {overflow}"
+        irq_status = await apb.read(IRQ_STATUS)
+        assert bool(irq_status & IRQ_SUBMIT_OVERFLOW) == bool(fires and not accept)
+        await apb.write(STATUS, 1)
+        await apb.write(IRQ_CLEAR, IRQ_SUBMIT_OVERFLOW)
+        checks += 1
+    dut.submit_accept.value = 1
+
+    # Abort: the ID goes out with the write, and the queue's answer a cycle later is latched
+    for job_id, found, strobe, fires in [(0x5A, 1, 0xF, 1), (0x11, 0, 0x1, 1), (0x22, 1, 0xE, 0)]:
+        before = await apb.read(ABORT_STATUS)
+        await FallingEdge(dut.clk)
+        task = cocotb.start_soon(apb.write(ABORT, job_id, strobe=strobe))
+        pulses = 0
+        for _ in range(5):
+            await ReadOnly()
+            answer = int(dut.abort_valid.value)
+            if answer:
+                pulses += 1
+                assert int(dut.abort_id.value) == job_id
+            await FallingEdge(dut.clk)
+            dut.abort_done.value = answer
+            dut.abort_found.value = found if answer else 0
+        await task
+        assert pulses == fires
+        status = await apb.read(ABORT_STATUS)
+        expected = (1 | found << 1 | job_id << 8) if fires else before
+        assert status == expected, f"ABORT_STATUS {status:#x}, expected {expected:#x}"
+        checks += 1
+
+    # Pop only when the head record is valid
+    for record, level in [(0x00031A51, 2), (0, 0), (0x12345671, 1)]:
+        dut.completion.value = record
+        dut.completion_level.value = level
+        await FallingEdge(dut.clk)
+        task = cocotb.start_soon(apb.read(COMPLETION))
+        pulses = 0
+        for _ in range(4):
+            await ReadOnly()
+            pulses += int(dut.completion_pop.value)
+            await FallingEdge(dut.clk)
+        value = await task
+        assert value == record and pulses == (record & 1), f"COMPLETION {value:#x}, {pulses} pops"
+        assert await apb.read(COMPLETION_LEVEL) == level
+        irq_status = await apb.read(IRQ_STATUS)
+        assert bool(irq_status & 1) == (level != 0), "COMPLETION cause does not follow the level"
+        checks += 1
+
+    # A write to COMPLETION is ignored and pops nothing
+    dut.completion.value = 0x00031A51
+    dut.completion_level.value = 1
+    await FallingEdge(dut.clk)
+    task = cocotb.start_soon(apb.write(COMPLETION, 0xFFFFFFFF))
+    for _ in range(4):
+        await ReadOnly()
+        assert int(dut.completion_pop.value) == 0, "write to COMPLETION popped a record"
+        await FallingEdge(dut.clk)
+    await task
+    dut._log.info("%d command cases checked", checks + 1)
+
+
+class FaultModel:
+    """Fault capture, counters and interrupt causes as the register table defines them."""
+
+    def __init__(self):
+        self.capture = 0
+        self.counts = [0] * FAULT_CODES
+        self.causes = 0
+        self.enable = 0
+        self.irq_next = 0
+
+    def cycle(self, events, write):
+        """Advance one clock; events is a list of (source, code, job, group), write is (offset, data, strobe) or None."""
+        offset, data, strobe = write if write else (None, 0, 0)
+        clear_capture = offset == FAULT_CAPTURE and strobe & 1 and data & 1
+        if events and (not self.capture & 1 or clear_capture):
+            _, code, job, group = min(events, key=lambda event: (event[1], event[0]))
+            self.capture = 1 | code << 4 | job << 8 | group << 16
+        elif clear_capture:
+            self.capture = 0
+        for _, code, _, _ in events:
+            self.counts[code] = min(self.counts[code] + 1, 0xFFFF)
+        if offset is not None and FAULT_COUNT <= offset < FAULT_COUNT + 64 and strobe & 0x3:
+            self.counts[(offset - FAULT_COUNT) // 4] = 0
+        irq = self.irq_next
+        self.irq_next = int(self.causes & self.enable != 0)
+        if events:
+            self.causes |= IRQ_FAULT
+        elif offset == IRQ_CLEAR and strobe & 1:
+            self.causes &= ~(data & IRQ_FAULT)
+        if offset == IRQ_ENABLE and strobe & 1:
+            self.enable = data & 0xF
+        return irq
+
+    def read(self, offset):
+        if offset == FAULT_CAPTURE:
+            return self.capture
+        if offset == IRQ_STATUS:
+            return self.causes
+        return self.counts[(offset - FAULT_COUNT) // 4]
+
+
+@cocotb.test()
+async def faults_and_interrupts_random(dut):
+    """Random faults from every source against capture, counters, causes and irq, with clears in the same cycles."""
+    rng = random.Random(cocotb.RANDOM_SEED)
+    await _start(dut)
+    model = FaultModel()
+    access = None
+    phase = 0
+    counters = {"same_cycle_clears": 0, "multi_fault_cycles": 0, "reads": 0, "events": 0}
+    await FallingEdge(dut.clk)
+
+    for cycle in range(6000):
+        # Draw this cycle's faults
+        events = []
+        if rng.random() < 0.3:
+            for source in rng.sample(range(SOURCES), rng.randint(1, 3)):
+                events.append((source, rng.randint(1, 12), rng.getrandbits(8), rng.getrandbits(16)))
+        valid = code = job = group = 0
+        for source, fault_code, fault_job, fault_group in events:
+            valid |= 1 << source
+            code |= fault_code << (4 * source)
+            job |= fault_job << (8 * source)
+            group |= fault_group << (16 * source)
+        dut.fault_valid.value = valid
+        dut.fault_code.value = code
+        dut.fault_job_id.value = job
+        dut.fault_group.value = group
+
+        # Step the APB master, one access at a time
+        write = None
+        in_read_only = False
+        if phase == 0 and rng.random() < 0.5:
+            kind = rng.random()
+            if kind < 0.2:
+                access = (True, FAULT_CAPTURE, rng.choice([1, 0, 0xFFFFFFFF]), rng.choice([0xF, 0x1, 0xE]))
+            elif kind < 0.4:
+                access = (True, FAULT_COUNT + 4 * rng.randrange(16), rng.getrandbits(32), rng.choice([0xF, 0x1, 0x2, 0xC]))
+            elif kind < 0.55:
+                access = (True, IRQ_CLEAR, rng.choice([IRQ_FAULT, 0xF, 0]), rng.choice([0xF, 0x1, 0xE]))
+            elif kind < 0.6:
+                access = (True, IRQ_ENABLE, rng.getrandbits(4), 0xF)
+            else:
+                access = (False, rng.choice([FAULT_CAPTURE, IRQ_STATUS, FAULT_COUNT + 4 * rng.randrange(16)]), 0, 0)
+            dut.psel.value = 1
+            dut.penable.value = 0
+            dut.pwrite.value = int(access[0])
+            dut.paddr.value = access[1]
+            dut.pwdata.value = access[2]
+            dut.pstrb.value = access[3]
+            phase = 1
+        elif phase == 1:
+            dut.penable.value = 1
+            phase = 2
+            if access[0]:
+                write = access[1:]
+                counters["same_cycle_clears"] += bool(events)
+            else:
+                await ReadOnly()
+                in_read_only = True
+                value = int(dut.prdata.value)
+                expected = model.read(access[1])
+                assert value == expected, f"cycle {cycle}: {access[1]:#05x} read {value:#x}, expected {expected:#x}"
+                counters["reads"] += 1
+        elif phase == 2:
+            idle_apb(dut)
+            phase = 0
+
+        # Compare irq before the edge, then apply the edge to the model
+        if not in_read_only:
+            await ReadOnly()
+        expected_irq = model.cycle(events, write)
+        assert int(dut.irq.value) == expected_irq, f"cycle {cycle}: irq {int(dut.irq.value)}, expected {expected_irq}"
+        counters["multi_fault_cycles"] += len(events) > 1
+        counters["events"] += len(events)
+        await FallingEdge(dut.clk)
+        if cycle % 2000 == 1999:
+            dut._log.info("%d cycles: %s", cycle + 1, counters)
+
+    dut.fault_valid.value = 0
+    idle_apb(dut)
+    apb = ApbPort(dut)
+    for code in range(FAULT_CODES):
+        value = await apb.read(FAULT_COUNT + 4 * code)
+        assert value == model.counts[code], f"FAULT_COUNT{code} {value}, expected {model.counts[code]}"
+    assert counters["same_cycle_clears"] > 20 and counters["multi_fault_cycles"] > 100
+    dut._log.info("done: %s", counters)
+
+
+@cocotb.test()
+async def fault_counter_saturates(dut):
+    """A counter stops at 0xFFFF, and a write in the cycle of an increment leaves zero."""
+    await _start(dut)
+    apb = ApbPort(dut)
+    await FallingEdge(dut.clk)
+
+    # Raise code 9 on all five sources until the counter must saturate
+    dut.fault_valid.value = 0x1F
+    dut.fault_code.value = sum(9 << (4 * source) for source in range(SOURCES))
+    cycles = 0xFFFF // 5 + 10
+    for cycle in range(cycles):
+        await FallingEdge(dut.clk)
+        if cycle % 5000 == 4999:
+            dut._log.info("%d cycles of faults", cycle + 1)
+    value = await apb.read(FAULT_COUNT + 4 * 9)
+    assert value == 0xFFFF, f"saturated counter reads {value:#x}"
+
+    # Write while the increments continue, then count one more cycle
+    await apb.write(FAULT_COUNT + 4 * 9, 0)
+    await FallingEdge(dut.clk)
+    dut.fault_valid.value = 0
+    value = await apb.read(FAULT_COUNT + 4 * 9)
+    assert value == 5, f"counter after clear and one more cycle of faults reads {value}"
+    capture = await apb.read(FAULT_CAPTURE)
+    assert capture & 1 and (capture >> 4) & 0xF == 9
+    dut._log.info("counter saturated after %d cycles and cleared", cycles)
+
+
+@cocotb.test()
+async def statistics_random(dut):
+    """Statistics count OK groups by detector, REs and pushed records, and STAT_CLEAR wins over a count."""
+    rng = random.Random(cocotb.RANDOM_SEED)
+    await _start(dut)
+    expected = {STAT_GROUPS_LMMSE: 0, STAT_GROUPS_KBEST: 0, STAT_RES: 0, STAT_JOBS: 0}
+    access = None
+    phase = 0
+    clears_with_counts = 0
+    await FallingEdge(dut.clk)
+
+    for cycle in range(4000):
+        valid = rng.random() < 0.4
+        code = rng.choice([0, 0, 0, 1, 2, 3])
+        kbest = rng.getrandbits(1)
+        re_count = rng.randint(0, 48)
+        push = rng.random() < 0.2
+        dut.status_valid.value = int(valid)
+        dut.status_code.value = code
+        dut.status_kbest.value = kbest
+        dut.status_re_count.value = re_count
+        dut.status_slot.value = rng.randrange(4)
+        dut.status_job_last.value = rng.getrandbits(1)
+        dut.completion_push.value = int(push)
+
+        clear = False
+        if phase == 0 and rng.random() < 0.3:
+            if rng.random() < 0.1:
+                access = (True, STAT_CLEAR, rng.choice([1, 0]), rng.choice([0xF, 0x2]))
+            else:
+                access = (False, rng.choice(sorted(expected)), 0, 0)
+            dut.psel.value = 1
+            dut.penable.value = 0
+            dut.pwrite.value = int(access[0])
+            dut.paddr.value = access[1]
+            dut.pwdata.value = access[2]
+            dut.pstrb.value = access[3]
+            phase = 1
+        elif phase == 1:
+            dut.penable.value = 1
+            phase = 2
+            if access[0]:
+                clear = bool(access[2] & 1 and access[3] & 1)
+                clears_with_counts += clear and (valid or push)
+            else:
+                await ReadOnly()
+                value = int(dut.prdata.value)
+                assert value == expected[access[1]], f"cycle {cycle}: {access[1]:#05x} {value}, expected {expected[access[1]]}"
+        elif phase == 2:
+            idle_apb(dut)
+            phase = 0
+
+        # Apply the edge
+        if clear:
+            expected = dict.fromkeys(expected, 0)
+        else:
+            if valid and code == 0:
+                expected[STAT_GROUPS_KBEST if kbest else STAT_GROUPS_LMMSE] += 1
+            if valid:
+                expected[STAT_RES] += re_count
+            if push:
+                expected[STAT_JOBS] += 1
+        await FallingEdge(dut.clk)
+        if cycle % 2000 == 1999:
+            dut._log.info("%d cycles: %s", cycle + 1, expected)
+
+    dut.status_valid.value = 0
+    dut.completion_push.value = 0
+    idle_apb(dut)
+    apb = ApbPort(dut)
+    for offset, value in expected.items():
+        assert await apb.read(offset) == value, f"{offset:#05x} final value"
+    assert clears_with_counts > 0
+    dut._log.info("statistics match, %d clears met a count", clears_with_counts)
+
+
+@cocotb.test()
+async def reset_first_access_and_mid_traffic(dut):
+    """PREADY is low in reset, the first cycle after reset takes an access, and a reset clears every control register."""
+    cpe = _cpe()
+    await _start(dut)
+    apb = ApbPort(dut)
+
+    # Load control state
+    await apb.write(CTRL, 0x3)
+    await apb.write(IRQ_ENABLE, 0xF)
+    await apb.write(JOB_WORD, 0x12345678)
+    dut.submit_accept.value = 0
+    await apb.write(JOB_SUBMIT, 1, error=1)
+    dut.submit_accept.value = 1
+    dut.fault_valid.value = 1
+    dut.fault_code.value = 3
+    await FallingEdge(dut.clk)
+    dut.fault_valid.value = 0
+    await apb.write(ABORT, 0x44)
+    await RisingEdge(dut.clk)
+    await ReadOnly()
+    assert int(dut.irq.value) == 1, "irq not raised before the reset"
+
+    # Reset in the middle of an access
+    await FallingEdge(dut.clk)
+    dut.psel.value = 1
+    dut.pwrite.value = 1
+    dut.paddr.value = JOB_WORD + 4
+    dut.pwdata.value = 0xDEADBEEF
+    dut.pstrb.value = 0xF
+    dut.rst_n.value = 0
+    await ReadOnly()
+    assert int(dut.irq.value) == 0, "irq high in the first reset cycle"
+    assert int(dut.kbest_clk_force.value) == 1, "K-best clock not forced in reset"
+    for _ in range(3):
+        await FallingEdge(dut.clk)
+        dut.penable.value = 1
+        await ReadOnly()
+        assert int(dut.pready.value) == 0, "pready high in reset"
+        assert int(dut.pslverr.value) == 0 and int(dut.irq.value) == 0
+
+    # Access phase in the first cycle after reset
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    dut.penable.value = 1
+    dut.pwrite.value = 0
+    dut.paddr.value = ID
+    await ReadOnly()
+    assert int(dut.pready.value) == 1, "pready low in the first cycle after reset"
+    assert int(dut.prdata.value) == ID_VALUE
+    await FallingEdge(dut.clk)
+    idle_apb(dut)
+
+    # Every control register is back to its reset value
+    for offset in [CTRL, STATUS, IRQ_ENABLE, IRQ_STATUS, ABORT_STATUS, FAULT_CAPTURE, JOB_WORD, JOB_WORD + 4]:
+        value = await apb.read(offset)
+        assert value == 0, f"{offset:#05x} reads {value:#x} after reset"
+    for code in range(FAULT_CODES):
+        assert await apb.read(FAULT_COUNT + 4 * code) == 0
+    assert int(dut.kbest_clk_force.value) == 0 and int(dut.irq.value) == 0
+
+    # A write in the first cycle after another reset takes effect
+    await reset(dut, cycles=2)
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    dut.psel.value = 1
+    dut.pwrite.value = 1
+    dut.paddr.value = IRQ_ENABLE
+    dut.pwdata.value = 0x5
+    dut.pstrb.value = 0xF
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    dut.penable.value = 1
+    await ReadOnly()
+    assert int(dut.pready.value) == 1 and int(dut.pslverr.value) == 0
+    await FallingEdge(dut.clk)
+    idle_apb(dut)
+    assert await apb.read(IRQ_ENABLE) == 0x5, "write in the first cycle after reset lost"
+    if cpe:
+        assert await apb.read(RING_SIZE) == 0
+    dut._log.info("reset checks passed")
+
+
+@cocotb.test()
+async def ring_registers_and_halt(dut):
+    """Ring registers exist only in the CPE build, and a halt sets HALTED and RING_HALT over a clear."""
+    cpe = _cpe()
+    await _start(dut)
+    apb = ApbPort(dut)
+    dut.ring_head.value = 0x1A5
+
+    if not cpe:
+        for offset in [RING_BASE_LO, RING_BASE_HI, RING_SIZE, RING_HEAD, RING_TAIL, RING_CTRL]:
+            assert await apb.read(offset, error=1) == 0
+            await apb.write(offset, 0xFFFFFFFF, error=1)
+        dut.ring_halt.value = 1
+        await FallingEdge(dut.clk)
+        dut.ring_halt.value = 0
+        assert await apb.read(IRQ_STATUS) & IRQ_RING_HALT == 0
+        assert int(dut.ring_halted.value) == 0
+        dut._log.info("handset: ring registers unmapped, halt ignored")
+        return
+
+    assert await apb.read(RING_HEAD) == 0x1A5
+    await apb.write(RING_HEAD, 0, error=0)
+    assert await apb.read(RING_HEAD) == 0x1A5, "RING_HEAD is read-only"
+
+    # Halt pulse
+    await FallingEdge(dut.clk)
+    dut.ring_halt.value = 1
+    await FallingEdge(dut.clk)
+    dut.ring_halt.value = 0
+    assert await apb.read(RING_CTRL) == 1
+    assert await apb.read(IRQ_STATUS) & IRQ_RING_HALT
+    assert int(dut.ring_halted.value) == 1
+
+    # Halt in the cycle of the clears keeps both set
+    def halt():
+        dut.ring_halt.value = 1
+
+    def quiet():
+        dut.ring_halt.value = 0
+
+    await apb.write(RING_CTRL, 1, during=halt, after=quiet)
+    assert await apb.read(RING_CTRL) == 1, "HALTED cleared in the cycle of a halt"
+    await apb.write(IRQ_CLEAR, IRQ_RING_HALT, during=halt, after=quiet)
+    assert await apb.read(IRQ_STATUS) & IRQ_RING_HALT, "RING_HALT cleared in the cycle of a halt"
+
+    # Plain clears
+    await apb.write(RING_CTRL, 1)
+    await apb.write(IRQ_CLEAR, IRQ_RING_HALT)
+    assert await apb.read(RING_CTRL) == 0
+    assert await apb.read(IRQ_STATUS) & IRQ_RING_HALT == 0
+    dut._log.info("CPE: ring registers and halt checked")
+
+
+@pytest.mark.parametrize("cpe", [0, 1], ids=["handset", "cpe"])
+def test_regs(cpe):
+    pmd_sim.run(
+        toplevel="pmd_regs_tb",
+        sources=[
+            "rtl/pmd_pkg.sv",
+            "rtl/pmd_ctrl_if.sv",
+            "rtl/pmd_table_if.sv",
+            "rtl/pmd_ring_if.sv",
+            "rtl/pmd_status_if.sv",
+            "rtl/pmd_fault_if.sv",
+            "rtl/pmd_regs.sv",
+            "dv/sva/pmd_regs_checker.sv",
+            "dv/sva/pmd_regs_bind.sv",
+            "dv/tests/unit/pmd_regs_tb.sv",
+        ],
+        build_name=f"regs_{'cpe' if cpe else 'hs'}",
+        parameters={"CPE": cpe},
+        test_module="test_regs",
+        extra_env={"PMD_CPE": str(cpe)},
+    )
+
+
+def test_register_header():
+    """sw/pmd_regs.h gives the offsets and codes of the register table."""
+    header = Path(pmd_sim.REPO_ROOT, "sw", "pmd_regs.h").read_text()
+    defines = {}
+    for name, value in re.findall(r"^#define\s+PMD_(\w+)\s+(0x[0-9A-Fa-f]+|\d+)u", header, re.MULTILINE):
+        defines[name] = int(value, 0)
+    offsets = [name for name in dir(ctrl_bench) if name.isupper() and isinstance(getattr(ctrl_bench, name), int)]
+    causes = ["COMPLETION", "FAULT", "RING_HALT", "SUBMIT_OVERFLOW"]
+    others = {"PERIOD_NS", "BANKS", "MODS", "ID_VALUE", "JOB_WORD", "FAULT_COUNT", "THRESHOLD", "LABEL"}
+    offsets = [name for name in offsets if name not in others and name not in {f"IRQ_{cause}" for cause in causes}]
+    checked = 0
+    for name in offsets:
+        assert defines.get(name) == getattr(ctrl_bench, name), f"PMD_{name}"
+        checked += 1
+    assert defines["ID_VALUE"] == ctrl_bench.ID_VALUE
+    for cause in causes:
+        assert defines[f"IRQ_{cause}"] == getattr(ctrl_bench, f"IRQ_{cause}"), cause
+        checked += 1
+
+    # Parameterised offsets, evaluated as C would
+    macros = {
+        "JOB_WORD": (lambda n: ctrl_bench.JOB_WORD + 4 * n, [(n,) for n in range(16)]),
+        "FAULT_COUNT": (lambda n: ctrl_bench.FAULT_COUNT + 4 * n, [(n,) for n in range(16)]),
+        "THRESHOLD": (lambda b, m: ctrl_bench.THRESHOLD + 0x20 * b + 8 * m, [(b, m) for b in range(2) for m in range(3)]),
+        "LABEL_AXIS": (lambda b, m: ctrl_bench.LABEL + 0x20 * b + 8 * m, [(b, m) for b in range(2) for m in range(3)]),
+        "LABEL_MAP": (lambda b, m: ctrl_bench.LABEL + 4 + 0x20 * b + 8 * m, [(b, m) for b in range(2) for m in range(3)]),
+    }
+    for name, (expected, arguments) in macros.items():
+        match = re.search(rf"^#define\s+PMD_{name}\(([^)]*)\)\s+(.+)$", header, re.MULTILINE)
+        assert match, f"PMD_{name} missing"
+        parameters = [parameter.strip() for parameter in match.group(1).split(",")]
+        body = re.sub(r"(0x[0-9A-Fa-f]+|\d+)u", r"\1", match.group(2))
+        for values in arguments:
+            actual = eval(body, {}, dict(zip(parameters, values)))
+            assert actual == expected(*values), f"PMD_{name}{values}"
+            checked += 1
+
+    # Codes
+    codes = {"JOB_OK": 0, "JOB_DESC_ERROR": 1, "JOB_GROUP_ERROR": 2, "JOB_ABORTED": 3, "JOB_BUS_ERROR": 4}
+    codes.update({"FAULT_DESC_FIELD": 1, "FAULT_DESC_DUP_ID": 2, "FAULT_ABORTED": 10, "FAULT_RING_FETCH": 12})
+    for name, value in codes.items():
+        assert defines[name] == value, f"PMD_{name}"
+        checked += 1
+    print(f"register header: {checked} definitions checked")
