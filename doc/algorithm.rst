@@ -84,7 +84,9 @@ Sorted MMSE-extended QRD
 Working matrix
 ~~~~~~~~~~~~~~
 
-The QRD runs on the complex matrix A with NR + L rows and L + NR columns. Rows 0 to NR-1
+The QRD runs on the complex matrix A with NR + L rows and L + NR columns. It takes
+``|Hc|`` and sigma_e below 2^14, as ingest produces them, and ignores the channel columns
+at and beyond L. A sigma_e of zero is the same computation with zero extension rows. Rows 0 to NR-1
 hold Hc in the first L columns. Row NR + l holds sigma_e in column l and zero elsewhere.
 The last NR columns start as the identity on the first NR rows, with 1.0 represented as
 2^16, and zero on the extension rows. Every entry is an 18-bit complex value.
@@ -124,7 +126,17 @@ Outputs, for ``j, i < L``:
 * ``R[j][j] = Re A[j][p_j]``, which is never negative. ``R[j][i] = A[j][p_i]`` for i > j,
   and zero below the diagonal.
 * ``Q1H[j][q] = A[j][L + q]`` for q < NR, with 16 fraction bits.
-* RANK_DEFICIENT when any ``R[j][j]`` is below 64.
+* RANK_DEFICIENT when any ``R[j][j]`` is below 64, with one fault event per group raised
+  before the group's result is passed on.
+* Entries of R outside its first L rows and columns, and rows of Q1H at and beyond L,
+  are zero.
+
+Columns already taken as pivots are zero in every active row, so rotating them too
+leaves the result unchanged.
+
+For sigma_e above zero the result is orthonormal within
+``max |Q1H Q1H^H 2^-32 + sigma_e^2 R^-H R^-1 - I| <= 2^-8 + 2 NR / sigma_e`` over the
+L x L entries.
 
 CORDIC operation
 ~~~~~~~~~~~~~~~~
