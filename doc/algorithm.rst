@@ -67,7 +67,8 @@ Group flags from ingest
 * ZERO_LAYER for layer l when every component of column l of the raw H is zero.
 * The input saturation count adds one for every raw H or y component equal to -32768 or
   32767 (INPUT_SAT), and one for every y component that saturates in the RE issue
-  (Y_OVERFLOW). The status word carries ``usat_8`` of the sum.
+  (Y_OVERFLOW), so a component can count twice. The status word carries ``usat_8`` of the
+  sum.
 
 RE scaling
 ~~~~~~~~~~
@@ -89,10 +90,13 @@ The QRD runs on the complex matrix A with NR + L rows and L + NR columns. It tak
 at and beyond L. A sigma_e of zero is the same computation with zero extension rows. Rows 0 to NR-1
 hold Hc in the first L columns. Row NR + l holds sigma_e in column l and zero elsewhere.
 The last NR columns start as the identity on the first NR rows, with 1.0 represented as
-2^16, and zero on the extension rows. Every entry is an 18-bit complex value.
+2^19, and zero on the extension rows. Every entry of A is a 21-bit complex value with
+three more fraction bits than Hc, so the first L columns start as ``8 Hc`` and
+``8 sigma_e``. The extra bits hold the rounding error of the chained rotations below the
+output words.
 
-Column norms start as ``N[l] = sum over r < NR of (Re Hc[r][l]^2 + Im Hc[r][l]^2) +
-sigma_e^2``, exact and unsigned (36 bits).
+Column norms start as ``N[l] = sum over rows r of (Re A[r][l]^2 + Im A[r][l]^2)``, which is
+``64 (sum over r < NR of |Hc[r][l]|^2 + sigma_e^2)``, exact and unsigned (42 bits).
 
 Column steps
 ~~~~~~~~~~~~
@@ -123,9 +127,9 @@ For ``j = 0 .. L-1``:
 Outputs, for ``j, i < L``:
 
 * ``perm[j] = p_j``, and for ``j >= L`` up to the build's maximum, ``perm[j] = j``.
-* ``R[j][j] = Re A[j][p_j]``, which is never negative. ``R[j][i] = A[j][p_i]`` for i > j,
-  and zero below the diagonal.
-* ``Q1H[j][q] = A[j][L + q]`` for q < NR, with 16 fraction bits.
+* ``R[j][j] = rnd(Re A[j][p_j], 3)``, which is never negative.
+  ``R[j][i] = rnd(A[j][p_i], 3)`` for i > j, and zero below the diagonal. R is 18 bits.
+* ``Q1H[j][q] = rnd(A[j][L + q], 3)`` for q < NR, 18 bits with 16 fraction bits.
 * RANK_DEFICIENT when any ``R[j][j]`` is below 64, with one fault event per group raised
   before the group's result is passed on.
 * Entries of R outside its first L rows and columns, and rows of Q1H at and beyond L,
@@ -141,8 +145,8 @@ L x L entries.
 CORDIC operation
 ~~~~~~~~~~~~~~~~
 
-A vectoring input (x, y) and its rotation pairs (u, v) are 18-bit values. Each is shifted
-left by 2 into a 21-bit lane (X, Y, U, V). If X is negative, X, Y and every U and V are
+A vectoring input (x, y) and its rotation pairs (u, v) are 21-bit values. Each is shifted
+left by 3 into a 25-bit lane (X, Y, U, V). If X is negative, X, Y and every U and V are
 negated. Then for ``i = 0 .. 15``, using the values from before the step:
 
 * if ``Y >= 0``: ``X += Y >> i``, ``Y -= X >> i``, and every pair ``U += V >> i``,
@@ -150,10 +154,10 @@ negated. Then for ``i = 0 .. 15``, using the values from before the step:
 * otherwise: ``X -= Y >> i``, ``Y += X >> i``, and every pair ``U -= V >> i``,
   ``V += U >> i``.
 
-The outputs are ``sat_18(rnd(X * 39797, 18))`` for the magnitude and the same for every U
+The outputs are ``sat_21(rnd(X * 39797, 19))`` for the magnitude and the same for every U
 and V (39797 is 2^16 times the inverse CORDIC gain of 16 iterations). The final Y is
 discarded. Each micro-rotation is one pipeline stage in the RTL, and a lane value never
-leaves 21 bits because every column of A is bounded by its norm, which is below 2^16.1.
+leaves 25 bits because every column of A is bounded by its norm, which is below 2^19.1.
 
 Detector selection
 ------------------
@@ -186,12 +190,15 @@ saturation flag for an unsigned v of up to 40 bits, with ``1/v ~ z * 2^-(16+P)``
 4. Two Newton-Raphson iterations, each: ``t = (mq * z) >> 15``, ``d = 2^17 - t``,
    ``z = rnd(z * d, 16)``.
 
+The result is within 2^-15 of ``2^31 / mq``, so within 2^-14 of 1/v in relative terms.
+
 R inversion and group parameters
 --------------------------------
 
 Every group that is not MALFORMED gets its parameters here. Write ``(z_j, P_j)`` for
 ``recip(R[j][j])``, taking ``P_j = 0`` when it saturates. RECIP_SAT is set when any
-reciprocal of the group saturates.
+reciprocal of the group that the group uses saturates: the diagonal and scale reciprocals
+of an LMMSE group, and the scale reciprocal of a K-best group.
 
 LMMSE groups
 ~~~~~~~~~~~~
@@ -212,8 +219,9 @@ the selector sends to the K-best path.
 * MVE shift: ``pR + 9``.
 * Bias: ``n_k = sum over m of (Re Rinv[k][m]^2 + Im Rinv[k][m]^2)``,
   ``t_k = rnd(n_k, 24)``, ``sf = rnd(sigma_e * 2^16, pR)``, ``s2 = rnd(sf * sf, 16)``,
-  ``mse_k = min(2^16, rnd(s2 * t_k, 16))`` and ``beta_k = 2^16 - mse_k`` (16 fraction
-  bits).
+  and ``mse_k = clamp(rnd(s2 * t_k, 16), 1, 2^16 - 1)`` when sigma_e is above zero, or 0
+  when it is zero. ``beta_k = 2^16 - mse_k`` (16 fraction bits). The clamp keeps the scale
+  reciprocal of a layer with a very high or very low SINR from saturating.
 * Scale: ``recip(Es * beta_k * mse_k)`` gives ``(z, P)``; the layer's scale is z and its
   scale shift ``P - 10``. A saturated reciprocal gives z = 131071 and shift -10.
 
@@ -304,4 +312,5 @@ group becomes:
    clamp counts as a saturated LLR.
 
 The gain is applied once, here. The LLR saturation count is ``usat_12`` of the group's
-saturated LLRs, and LLR_SAT is set when it is non-zero.
+LLRs changed by the clamp in step 3 (a missing hypothesis forced to the clip is not
+counted), and LLR_SAT is set when it is non-zero.

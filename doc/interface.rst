@@ -26,7 +26,7 @@ REs per group              12 to 48           24 to 48
 RE interval, LMMSE or K<=8 4 cycles           8 cycles
 RE interval, K of 9 to 16  8 cycles           16 cycles
 Descriptor slots           4                  4
-Group contexts             8                  8
+Group contexts             32                 32
 ========================== ================== ====================
 
 Ports
@@ -373,7 +373,7 @@ Registers
 Offset    Name             Access Fields
 ========= ================ ====== ================================================================
 0x000     ID               RO     0x504D4401
-0x004     BUILD            RO     3:0 NR, 7:4 maximum layers, 10:8 slots, 15:12 contexts, 16 CPE
+0x004     BUILD            RO     3:0 NR, 7:4 maximum layers, 10:8 slots, 15:12 log2 of the contexts, 16 CPE
 0x008     CTRL             RW     0 KBEST_CLK_FORCE, 1 RING_ENABLE (CPE)
 0x00C     STATUS           RW     0 SUBMIT_OVERFLOW (sticky, write 1 to clear), 6:4 slots in use (RO),
                                   12 ingest busy (RO)

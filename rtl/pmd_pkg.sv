@@ -24,11 +24,11 @@ package pmd_pkg;
   localparam int unsigned PAM_MAX = 8;
 
   // Group contexts, reorder buffer and RE buffer
-  localparam int unsigned CTX = 8;
+  localparam int unsigned CTX = 32;
   localparam int unsigned CTX_W = $clog2(CTX);
   localparam int unsigned ROB_DEPTH = 64;
   localparam int unsigned ROB_W = $clog2(ROB_DEPTH);
-  localparam int unsigned RE_BUF_DEPTH = 256;
+  localparam int unsigned RE_BUF_DEPTH = 512;
   localparam int unsigned RE_BUF_W = $clog2(RE_BUF_DEPTH);
   localparam int unsigned RE_COUNT_W = $clog2(MAX_GROUP_RES + 1);
 
@@ -60,12 +60,14 @@ package pmd_pkg;
   // QRD words
   localparam int unsigned QR_W = 18;
   localparam int unsigned Q_FRAC = 16;
-  localparam int unsigned CORDIC_GUARD = 2;
-  localparam int unsigned CORDIC_W = QR_W + 1 + CORDIC_GUARD;
+  localparam int unsigned QR_WORK_FRAC = 3;
+  localparam int unsigned QR_WORK_W = QR_W + QR_WORK_FRAC;
+  localparam int unsigned CORDIC_GUARD = 3;
+  localparam int unsigned CORDIC_W = QR_WORK_W + 1 + CORDIC_GUARD;
   localparam int unsigned CORDIC_ITER = 16;
   localparam int unsigned CORDIC_GAIN_FRAC = 16;
   localparam logic [16:0] CORDIC_GAIN_INV = 17'd39797;
-  localparam int unsigned NORM_W = 36;
+  localparam int unsigned NORM_W = 42;
   localparam int unsigned RANK_THRESHOLD = 64;
 
   // Received vector after the exponent shift

@@ -64,7 +64,7 @@ def _cpe():
 
 def _build_value(cpe):
     nr, layers = (8, 8) if cpe else (4, 4)
-    return nr | layers << 4 | 4 << 8 | 8 << 12 | int(cpe) << 16
+    return nr | layers << 4 | 4 << 8 | 5 << 12 | int(cpe) << 16
 
 
 def _quiet_inputs(dut):
