@@ -1,5 +1,9 @@
 // Group parameters broadcast when a context becomes ready
 
+// Broadcasts are at least NT_MAX cycles apart, because the engine writes one
+// row of F per cycle. Fields that the group's detector does not use, and
+// entries for layers at and above the group's layers, are zero.
+
 interface pmd_grp_param_if #(
     parameter int unsigned NR = 4,
     parameter int unsigned NT_MAX = 4

@@ -1,5 +1,7 @@
 // Threshold and bit-label table read ports
 
+// Read data follows its index in the same cycle.
+
 interface pmd_table_if (
     input logic clk,
     input logic rst_n
