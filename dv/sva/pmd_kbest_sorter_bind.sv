@@ -1,0 +1,18 @@
+// K-best engine checker bind
+
+bind pmd_kbest_sorter pmd_kbest_sorter_checker #(
+    .LEVEL_W(LEVEL_W)
+) u_kbest_sorter_checker (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .phase     (phase),
+    .load_start(load_start),
+    .popping   (popping),
+    .count     (count),
+    .skip      (skip),
+    .survivors (survivors),
+    .top_valid (top.valid),
+    .top_ped   (top.ped),
+    .top_parent(top.parent),
+    .top_rank  (top.rank)
+);

@@ -1,0 +1,161 @@
+// List LLR unit test top
+
+module pmd_list_llr_tb
+  import pmd_pkg::*;
+#(
+    parameter int unsigned NR = 4,
+    parameter int unsigned NT_MAX = 4,
+    parameter int unsigned RE_INTERVAL = 4,
+    localparam int unsigned DEPTH = 2 * NT_MAX,
+    localparam int unsigned LANES = K_FAST_MAX / RE_INTERVAL,
+    localparam int unsigned LEVEL_W = $clog2(PAM_MAX)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [              LANES-1:0] in_start,
+    input logic [              LANES-1:0] in_last,
+    input logic [              LANES-1:0] in_valid,
+    input logic [        LANES*PED_W-1:0] in_ped,
+    input logic [LANES*DEPTH*LEVEL_W-1:0] in_path,
+    input logic                           in_hdr_valid,
+    input logic [    $bits(re_tag_t)-1:0] in_hdr_tag,
+
+    input logic             info_valid,
+    input logic [CTX_W-1:0] info_ctx,
+    input logic [      3:0] info_layers,
+    input logic [      1:0] info_modulation,
+
+    input logic                     param_valid,
+    input logic [        CTX_W-1:0] param_ctx,
+    input logic [    RECIP_Z_W-1:0] param_scale,
+    input logic [SCALE_SHIFT_W-1:0] param_scale_shift,
+    input logic [    PAM_MAX*4-1:0] param_axis_label,
+    input logic [      Q_MAX*4-1:0] param_bit_map,
+
+    output logic                         out_valid,
+    output logic [  $bits(re_tag_t)-1:0] out_tag,
+    output logic [NT_MAX*Q_MAX*LI_W-1:0] out_llr,
+    output logic [     NT_MAX*Q_MAX-1:0] out_missing,
+    output logic                         busy
+);
+
+  pmd_kbest_list_if #(
+      .NT_MAX(NT_MAX),
+      .LANES (LANES)
+  ) final_list (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  pmd_grp_info_if #(
+      .NT_MAX(NT_MAX)
+  ) info (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  pmd_grp_param_if #(
+      .NR    (NR),
+      .NT_MAX(NT_MAX)
+  ) param (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  pmd_llr_if #(
+      .NT_MAX(NT_MAX)
+  ) detector (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  // Drive the final list
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      final_list.start[lane] = in_start[lane];
+      final_list.last[lane]  = in_last[lane];
+      final_list.valid[lane] = in_valid[lane];
+      final_list.ped[lane]   = in_ped[lane*PED_W+:PED_W];
+      final_list.path[lane]  = in_path[lane*DEPTH*LEVEL_W+:DEPTH*LEVEL_W];
+    end
+  end
+
+  assign final_list.hdr_valid = in_hdr_valid;
+  assign final_list.hdr_tag   = re_tag_t'(in_hdr_tag);
+
+  // Drive the group information broadcast
+  assign info.valid           = info_valid;
+  assign info.ctx             = info_ctx;
+  assign info.slot            = '0;
+  assign info.job_id          = '0;
+  assign info.group_index     = '0;
+  assign info.job_last        = 1'b0;
+  assign info.malformed       = 1'b0;
+  assign info.layers          = info_layers;
+  assign info.modulation      = mod_e'(info_modulation);
+  assign info.k               = '0;
+  assign info.gain            = '0;
+  assign info.clip            = '0;
+  assign info.re_count        = '0;
+  assign info.exponent        = '0;
+  assign info.input_sat_count = '0;
+  assign info.sigma_zero      = 1'b0;
+  assign info.input_sat       = 1'b0;
+  assign info.zero_layer      = '0;
+
+  // Drive the group parameter broadcast, with other layers' scales that must be ignored
+  assign param.valid          = param_valid;
+  assign param.ctx            = param_ctx;
+  assign param.kbest          = 1'b1;
+  assign param.rank_deficient = 1'b0;
+  assign param.recip_sat      = 1'b0;
+  assign param.mve_shift      = '0;
+  assign param.ped_shift      = '0;
+  assign param.axis_label     = param_axis_label;
+  assign param.bit_map        = param_bit_map;
+
+  always_comb begin
+    for (int row = 0; row < NT_MAX; row++) begin
+      param.perm[row]        = param.LAYER_W'(row);
+      param.beta[row]        = '0;
+      param.scale[row]       = (row == 0) ? param_scale : ~param_scale;
+      param.scale_shift[row] = (row == 0) ? param_scale_shift : ~param_scale_shift;
+      for (int column = 0; column < NR; column++) begin
+        param.f_re[row][column] = '0;
+        param.f_im[row][column] = '0;
+      end
+      for (int column = 0; column < NT_MAX; column++) begin
+        param.kb_r_re[row][column] = '0;
+        param.kb_r_im[row][column] = '0;
+      end
+    end
+  end
+
+  pmd_list_llr #(
+      .NT_MAX     (NT_MAX),
+      .RE_INTERVAL(RE_INTERVAL)
+  ) u_list_llr (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .in   (final_list),
+      .param(param),
+      .info (info),
+      .out  (detector),
+      .busy (busy)
+  );
+
+  // Pack the LLR interface
+  assign out_valid = detector.valid;
+  assign out_tag   = detector.tag;
+
+  always_comb begin
+    for (int layer = 0; layer < NT_MAX; layer++) begin
+      for (int b = 0; b < Q_MAX; b++) begin
+        out_llr[(layer*Q_MAX+b)*LI_W+:LI_W] = detector.llr[layer][b];
+        out_missing[layer*Q_MAX+b]          = detector.missing[layer][b];
+      end
+    end
+  end
+
+endmodule

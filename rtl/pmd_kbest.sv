@@ -1,0 +1,209 @@
+// K-best list sphere detector
+
+module pmd_kbest
+  import pmd_pkg::*;
+#(
+    parameter int unsigned NT_MAX = NT_MAX_HS,
+    parameter int unsigned RE_INTERVAL = RE_INTERVAL_HS,
+    localparam int unsigned LANES = K_FAST_MAX / RE_INTERVAL,
+    localparam int unsigned ENGINES = 2 * LANES,
+    localparam int unsigned ENGINE_W = $clog2(ENGINES)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    pmd_vec_if.sink          in,
+    pmd_grp_param_if.sink    param,
+    pmd_grp_info_if.sink     info,
+    pmd_kbest_list_if.source out,
+
+    output logic                busy,
+    output logic [ENGINE_W-1:0] next_engine
+);
+
+  localparam int unsigned DEPTH = 2 * NT_MAX;
+  localparam int unsigned LEVEL_W = $clog2(PAM_MAX);
+  localparam int unsigned PIVOT_SQ_W = 2 * KB_R_W - 1;
+  localparam int unsigned FLIGHT_W = 8;
+
+  // Group settings per context
+  logic        [            3:0]              ctx_layers     [    CTX];
+  mod_e                                       ctx_modulation [    CTX];
+  logic        [        K_W-1:0]              ctx_k          [    CTX];
+  logic        [     NT_MAX-1:0]              ctx_zero_layer [    CTX];
+  logic        [     NT_MAX-1:0]              ctx_zero       [    CTX];
+  logic        [PED_SHIFT_W-1:0]              ctx_ped_shift  [    CTX];
+  logic signed [     KB_R_W-1:0]              ctx_r_re       [    CTX] [NT_MAX] [NT_MAX];
+  logic signed [     KB_R_W-1:0]              ctx_r_im       [    CTX] [NT_MAX] [NT_MAX];
+  logic        [ PIVOT_SQ_W-1:0]              ctx_pivot_sq   [    CTX] [NT_MAX];
+
+  // Links between levels, index DEPTH being the root and 0 the final list
+  logic                                       link_start     [DEPTH+1] [ LANES];
+  logic                                       link_last      [DEPTH+1] [ LANES];
+  logic                                       link_valid     [DEPTH+1] [ LANES];
+  logic        [      PED_W-1:0]              link_ped       [DEPTH+1] [ LANES];
+  logic        [      DEPTH-1:0][LEVEL_W-1:0] link_path      [DEPTH+1] [ LANES];
+  logic                                       link_hdr_valid [DEPTH+1];
+  re_tag_t                                    link_tag       [DEPTH+1];
+  logic        [   ENGINE_W-1:0]              link_engine    [DEPTH+1];
+  logic                                       link_slow      [DEPTH+1];
+  logic        [        K_W-1:0]              link_k         [DEPTH+1];
+  mod_e                                       link_modulation[DEPTH+1];
+  logic        [            3:0]              link_layers    [DEPTH+1];
+  logic        [     NT_MAX-1:0]              link_zero      [DEPTH+1];
+  logic        [PED_SHIFT_W-1:0]              link_ped_shift [DEPTH+1];
+  logic        [        K_W-1:0]              link_parents   [DEPTH+1];
+  logic        [      DEPTH-1:0][ KB_Z_W-1:0] link_z         [DEPTH+1];
+
+  logic                                       accept;
+  logic        [   ENGINE_W-1:0]              engine_count;
+  logic        [   FLIGHT_W-1:0]              in_flight;
+  logic                                       final_slot;
+
+  // Keep each context's group settings
+  always_ff @(posedge clk) begin
+    if (info.valid) begin
+      ctx_layers[info.ctx]     <= info.layers;
+      ctx_modulation[info.ctx] <= info.modulation;
+      ctx_k[info.ctx]          <= info.k;
+      ctx_zero_layer[info.ctx] <= info.zero_layer;
+    end
+    if (param.valid) begin
+      ctx_ped_shift[param.ctx] <= param.ped_shift;
+      ctx_r_re[param.ctx]      <= param.kb_r_re;
+      ctx_r_im[param.ctx]      <= param.kb_r_im;
+      for (int j = 0; j < NT_MAX; j++) begin
+        ctx_zero[param.ctx][j]     <= ctx_zero_layer[param.ctx][param.perm[j]];
+        ctx_pivot_sq[param.ctx][j] <= PIVOT_SQ_W'(param.kb_r_re[j][j] * param.kb_r_re[j][j]);
+      end
+    end
+  end
+
+  // Start an RE at the root with one parent of PED zero. The n-th K-best RE after reset uses
+  // engine n mod ENGINES at every level, and the RE issue keeps the same count for its busy check.
+  assign accept = in.valid && in.tag.kbest;
+  assign next_engine = engine_count;
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      link_tag[DEPTH]        <= in.tag;
+      link_engine[DEPTH]     <= engine_count;
+      link_slow[DEPTH]       <= ctx_k[in.tag.ctx] > K_W'(K_FAST_MAX);
+      link_k[DEPTH]          <= ctx_k[in.tag.ctx];
+      link_modulation[DEPTH] <= ctx_modulation[in.tag.ctx];
+      link_layers[DEPTH]     <= ctx_layers[in.tag.ctx];
+      link_zero[DEPTH]       <= ctx_zero[in.tag.ctx];
+      link_ped_shift[DEPTH]  <= ctx_ped_shift[in.tag.ctx];
+      link_parents[DEPTH]    <= K_W'(1);
+      for (int j = 0; j < NT_MAX; j++) begin
+        link_z[DEPTH][2*j]   <= in.x_re[j];
+        link_z[DEPTH][2*j+1] <= in.x_im[j];
+      end
+    end
+    for (int lane = 0; lane < LANES; lane++) begin
+      link_ped[DEPTH][lane]  <= '0;
+      link_path[DEPTH][lane] <= '0;
+      link_last[DEPTH][lane] <= 1'b0;
+    end
+    if (!rst_n) begin
+      link_hdr_valid[DEPTH] <= 1'b0;
+      engine_count          <= '0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        link_start[DEPTH][lane] <= 1'b0;
+        link_valid[DEPTH][lane] <= 1'b0;
+      end
+    end else begin
+      link_hdr_valid[DEPTH] <= accept;
+      engine_count          <= engine_count + ENGINE_W'(accept);
+      for (int lane = 0; lane < LANES; lane++) begin
+        link_start[DEPTH][lane] <= accept && 32'(engine_count) % LANES == lane;
+        link_valid[DEPTH][lane] <= accept && 32'(engine_count) % LANES == lane;
+      end
+    end
+  end
+
+  for (genvar coord = 0; coord < DEPTH; coord++) begin : g_level
+    logic signed [    KB_R_W-1:0] row_re  [CTX] [NT_MAX];
+    logic signed [    KB_R_W-1:0] row_im  [CTX] [NT_MAX];
+    logic        [PIVOT_SQ_W-1:0] pivot_sq[CTX];
+
+    always_comb begin
+      for (int ctx = 0; ctx < CTX; ctx++) begin
+        row_re[ctx]   = ctx_r_re[ctx][coord/2];
+        row_im[ctx]   = ctx_r_im[ctx][coord/2];
+        pivot_sq[ctx] = ctx_pivot_sq[ctx][coord/2];
+      end
+    end
+
+    pmd_kbest_level #(
+        .NT_MAX(NT_MAX),
+        .LANES (LANES),
+        .COORD (coord)
+    ) u_level (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .in_start      (link_start[coord+1]),
+        .in_valid      (link_valid[coord+1]),
+        .in_ped        (link_ped[coord+1]),
+        .in_path       (link_path[coord+1]),
+        .in_hdr_valid  (link_hdr_valid[coord+1]),
+        .in_tag        (link_tag[coord+1]),
+        .in_engine     (link_engine[coord+1]),
+        .in_slow       (link_slow[coord+1]),
+        .in_k          (link_k[coord+1]),
+        .in_modulation (link_modulation[coord+1]),
+        .in_layers     (link_layers[coord+1]),
+        .in_zero       (link_zero[coord+1]),
+        .in_ped_shift  (link_ped_shift[coord+1]),
+        .in_parents    (link_parents[coord+1]),
+        .in_z          (link_z[coord+1]),
+        .row_re        (row_re),
+        .row_im        (row_im),
+        .pivot_sq      (pivot_sq),
+        .out_start     (link_start[coord]),
+        .out_last      (link_last[coord]),
+        .out_valid     (link_valid[coord]),
+        .out_ped       (link_ped[coord]),
+        .out_path      (link_path[coord]),
+        .out_hdr_valid (link_hdr_valid[coord]),
+        .out_tag       (link_tag[coord]),
+        .out_engine    (link_engine[coord]),
+        .out_slow      (link_slow[coord]),
+        .out_k         (link_k[coord]),
+        .out_modulation(link_modulation[coord]),
+        .out_layers    (link_layers[coord]),
+        .out_zero      (link_zero[coord]),
+        .out_ped_shift (link_ped_shift[coord]),
+        .out_parents   (link_parents[coord]),
+        .out_z         (link_z[coord])
+    );
+  end
+
+  // Hand the final list over
+  assign out.start     = link_start[0];
+  assign out.last      = link_last[0];
+  assign out.valid     = link_valid[0];
+  assign out.ped       = link_ped[0];
+  assign out.path      = link_path[0];
+  assign out.hdr_valid = link_hdr_valid[0];
+  assign out.hdr_tag   = link_tag[0];
+
+  // Count REs from acceptance to their last final slot
+  always_comb begin
+    final_slot = 1'b0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      final_slot |= link_last[0][lane];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_flight <= '0;
+    end else begin
+      in_flight <= in_flight + FLIGHT_W'(accept) - FLIGHT_W'(final_slot);
+    end
+  end
+
+  assign busy = in_flight != '0;
+
+endmodule

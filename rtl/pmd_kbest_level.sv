@@ -1,0 +1,300 @@
+// K-best tree level
+
+module pmd_kbest_level
+  import pmd_pkg::*;
+#(
+    parameter int unsigned NT_MAX = 4,
+    parameter int unsigned LANES = 2,
+    parameter int unsigned COORD = 0,
+    localparam int unsigned DEPTH = 2 * NT_MAX,
+    localparam int unsigned LEVEL_W = $clog2(PAM_MAX),
+    localparam int unsigned ENGINES = 2 * LANES,
+    localparam int unsigned ENGINE_W = $clog2(ENGINES),
+    localparam int unsigned PIVOT_SQ_W = 2 * KB_R_W - 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Parents
+    input logic                          in_start[LANES],
+    input logic                          in_valid[LANES],
+    input logic [PED_W-1:0]              in_ped  [LANES],
+    input logic [DEPTH-1:0][LEVEL_W-1:0] in_path [LANES],
+
+    // RE header with the first parent
+    input logic                                  in_hdr_valid,
+    input re_tag_t                               in_tag,
+    input logic    [   ENGINE_W-1:0]             in_engine,
+    input logic                                  in_slow,
+    input logic    [        K_W-1:0]             in_k,
+    input mod_e                                  in_modulation,
+    input logic    [            3:0]             in_layers,
+    input logic    [     NT_MAX-1:0]             in_zero,
+    input logic    [PED_SHIFT_W-1:0]             in_ped_shift,
+    input logic    [        K_W-1:0]             in_parents,
+    input logic    [      DEPTH-1:0][KB_Z_W-1:0] in_z,
+
+    // Tree row of this level's layer, for every context
+    input logic signed [    KB_R_W-1:0] row_re  [CTX][NT_MAX],
+    input logic signed [    KB_R_W-1:0] row_im  [CTX][NT_MAX],
+    input logic        [PIVOT_SQ_W-1:0] pivot_sq[CTX],
+
+    // Survivors
+    output logic                          out_start[LANES],
+    output logic                          out_last [LANES],
+    output logic                          out_valid[LANES],
+    output logic [PED_W-1:0]              out_ped  [LANES],
+    output logic [DEPTH-1:0][LEVEL_W-1:0] out_path [LANES],
+
+    output logic                                  out_hdr_valid,
+    output re_tag_t                               out_tag,
+    output logic    [   ENGINE_W-1:0]             out_engine,
+    output logic                                  out_slow,
+    output logic    [        K_W-1:0]             out_k,
+    output mod_e                                  out_modulation,
+    output logic    [            3:0]             out_layers,
+    output logic    [     NT_MAX-1:0]             out_zero,
+    output logic    [PED_SHIFT_W-1:0]             out_ped_shift,
+    output logic    [        K_W-1:0]             out_parents,
+    output logic    [      DEPTH-1:0][KB_Z_W-1:0] out_z
+);
+
+  localparam int unsigned CHILD_W = $clog2(PAM_MAX + 1);
+  localparam int unsigned ROW_W = KB_R_W + 1;
+  localparam int unsigned LATENCY_SLOW = K_MAX + 10;
+  localparam int unsigned LATENCY_FAST = K_FAST_MAX + 10;
+  localparam int unsigned INTERVAL_FAST = K_FAST_MAX / LANES;
+  localparam int unsigned HDR_DEPTH = 1 << $clog2(
+      (LATENCY_SLOW + INTERVAL_FAST - 1) / INTERVAL_FAST
+  );
+  localparam int unsigned HDR_W = $clog2(HDR_DEPTH);
+
+  typedef struct packed {
+    re_tag_t                      tag;
+    logic [ENGINE_W-1:0]          engine;
+    logic                         slow;
+    logic [K_W-1:0]               k;
+    mod_e                         modulation;
+    logic [3:0]                   layers;
+    logic [NT_MAX-1:0]            zero;
+    logic [PED_SHIFT_W-1:0]       ped_shift;
+    logic [K_W-1:0]               parents;
+    logic [DEPTH-1:0][KB_Z_W-1:0] z;
+  } header_t;
+
+  // RE settings of this level
+  logic                                    active;
+  logic                                    hold;
+  logic        [ CHILD_W-1:0]              children;
+  logic        [         7:0]              expanded;
+  logic                                    skip;
+  logic        [     K_W-1:0]              survivors;
+  logic signed [   ROW_W-1:0]              row            [    DEPTH];
+  logic signed [  KB_R_W-1:0]              pivot;
+
+  // Expanded parents per lane
+  logic                                    exp_start      [    LANES];
+  logic                                    exp_valid      [    LANES];
+  logic        [ENGINE_W-1:0]              exp_engine     [    LANES];
+  logic                                    exp_slow       [    LANES];
+  logic        [ CHILD_W-1:0]              exp_children   [    LANES];
+  logic                                    exp_skip       [    LANES];
+  logic        [     K_W-1:0]              exp_survivors  [    LANES];
+  logic        [   DEPTH-1:0][LEVEL_W-1:0] exp_path       [    LANES];
+  logic        [   PED_W-1:0]              exp_child_ped  [    LANES] [PAM_MAX];
+  logic        [ LEVEL_W-1:0]              exp_child_level[    LANES] [PAM_MAX];
+
+  // Engine outputs and state
+  logic                                    engine_active  [  ENGINES];
+  logic                                    engine_start   [  ENGINES];
+  logic                                    engine_last    [  ENGINES];
+  logic                                    engine_valid   [  ENGINES];
+  logic        [   PED_W-1:0]              engine_ped     [  ENGINES];
+  logic        [   DEPTH-1:0][LEVEL_W-1:0] engine_path    [  ENGINES];
+  logic        [ ENGINES-1:0]              engine_first;
+
+  // Header queue, in RE order
+  header_t                                 queue          [HDR_DEPTH];
+  logic        [   HDR_W-1:0]              write_index;
+  logic        [   HDR_W-1:0]              read_index;
+  logic        [     HDR_W:0]              queue_count;
+  logic                                    pop;
+
+  // Derive the level's settings from the header
+  always_comb begin
+    int unsigned levels;
+    levels = pam_levels(in_modulation);
+    active = 32'(COORD) < 2 * 32'(in_layers);
+    hold   = !active || in_zero[COORD/2];
+    if (hold) begin
+      children = CHILD_W'(1);
+    end else if (32'(in_k) < levels) begin
+      children = CHILD_W'(in_k);
+    end else begin
+      children = CHILD_W'(levels);
+    end
+    expanded  = 8'(in_parents) * 8'(children);
+    skip      = hold || expanded <= 8'(in_k);
+    survivors = skip ? K_W'(expanded) : in_k;
+  end
+
+  // Build the real row of R for this coordinate, masked to the decided levels
+  always_comb begin
+    for (int d = 0; d < DEPTH; d++) begin
+      logic signed [ROW_W-1:0] real_part;
+      logic signed [ROW_W-1:0] imag_part;
+      real_part = ROW_W'(row_re[in_tag.ctx][d/2]);
+      imag_part = ROW_W'(row_im[in_tag.ctx][d/2]);
+      if (d <= COORD || 32'(d) >= 2 * 32'(in_layers)) begin
+        row[d] = '0;
+      end else if (COORD % 2 == 0) begin
+        row[d] = (d % 2 == 0) ? real_part : -imag_part;
+      end else begin
+        row[d] = (d % 2 == 0) ? imag_part : real_part;
+      end
+    end
+    pivot = row_re[in_tag.ctx][COORD/2];
+  end
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    pmd_kbest_expand #(
+        .NT_MAX  (NT_MAX),
+        .COORD   (COORD),
+        .ENGINE_W(ENGINE_W)
+    ) u_expand (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .in_start       (in_start[lane]),
+        .in_valid       (in_valid[lane]),
+        .in_ped         (in_ped[lane]),
+        .in_path        (in_path[lane]),
+        .re_engine      (in_engine),
+        .re_slow        (in_slow),
+        .re_hold        (hold),
+        .re_bypass      (!active),
+        .re_children    (children),
+        .re_skip        (skip),
+        .re_survivors   (survivors),
+        .re_modulation  (in_modulation),
+        .re_ped_shift   (in_ped_shift),
+        .re_z           (in_z[COORD]),
+        .re_row         (row),
+        .re_pivot       (pivot),
+        .re_pivot_sq    (pivot_sq[in_tag.ctx]),
+        .out_start      (exp_start[lane]),
+        .out_valid      (exp_valid[lane]),
+        .out_engine     (exp_engine[lane]),
+        .out_slow       (exp_slow[lane]),
+        .out_children   (exp_children[lane]),
+        .out_skip       (exp_skip[lane]),
+        .out_survivors  (exp_survivors[lane]),
+        .out_path       (exp_path[lane]),
+        .out_child_ped  (exp_child_ped[lane]),
+        .out_child_level(exp_child_level[lane])
+    );
+  end
+
+  for (genvar engine = 0; engine < ENGINES; engine++) begin : g_engine
+    localparam int unsigned LANE = engine % LANES;
+
+    pmd_kbest_sorter #(
+        .NT_MAX  (NT_MAX),
+        .COORD   (COORD),
+        .ENGINE  (engine),
+        .ENGINE_W(ENGINE_W)
+    ) u_sorter (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .in_start      (exp_start[LANE]),
+        .in_valid      (exp_valid[LANE]),
+        .in_engine     (exp_engine[LANE]),
+        .in_slow       (exp_slow[LANE]),
+        .in_children   (exp_children[LANE]),
+        .in_skip       (exp_skip[LANE]),
+        .in_survivors  (exp_survivors[LANE]),
+        .in_path       (exp_path[LANE]),
+        .in_child_ped  (exp_child_ped[LANE]),
+        .in_child_level(exp_child_level[LANE]),
+        .out_active    (engine_active[engine]),
+        .out_start     (engine_start[engine]),
+        .out_last      (engine_last[engine]),
+        .out_valid     (engine_valid[engine]),
+        .out_ped       (engine_ped[engine]),
+        .out_path      (engine_path[engine]),
+        .pop_first     (engine_first[engine])
+    );
+  end
+
+  // Select the popping engine of each lane
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      out_start[lane] = 1'b0;
+      out_last[lane]  = 1'b0;
+      out_valid[lane] = 1'b0;
+      out_ped[lane]   = engine_ped[lane];
+      out_path[lane]  = engine_path[lane];
+      for (int engine = lane; engine < ENGINES; engine += LANES) begin
+        if (engine_active[engine]) begin
+          out_start[lane] = engine_start[engine];
+          out_last[lane]  = engine_last[engine];
+          out_valid[lane] = engine_valid[engine];
+          out_ped[lane]   = engine_ped[engine];
+          out_path[lane]  = engine_path[engine];
+        end
+      end
+    end
+  end
+
+  // Queue headers from input to first survivor
+  assign pop = |engine_first;
+
+  always_ff @(posedge clk) begin
+    if (in_hdr_valid) begin
+      queue[write_index] <= '{
+          tag: in_tag,
+          engine: in_engine,
+          slow: in_slow,
+          k: in_k,
+          modulation: in_modulation,
+          layers: in_layers,
+          zero: in_zero,
+          ped_shift: in_ped_shift,
+          parents: survivors,
+          z: in_z
+      };
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_index <= '0;
+      read_index  <= '0;
+      queue_count <= '0;
+    end else begin
+      write_index <= write_index + HDR_W'(in_hdr_valid);
+      read_index  <= read_index + HDR_W'(pop);
+      queue_count <= queue_count + (HDR_W + 1)'(in_hdr_valid) - (HDR_W + 1)'(pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pop) begin
+      out_tag        <= queue[read_index].tag;
+      out_engine     <= queue[read_index].engine;
+      out_slow       <= queue[read_index].slow;
+      out_k          <= queue[read_index].k;
+      out_modulation <= queue[read_index].modulation;
+      out_layers     <= queue[read_index].layers;
+      out_zero       <= queue[read_index].zero;
+      out_ped_shift  <= queue[read_index].ped_shift;
+      out_parents    <= queue[read_index].parents;
+      out_z          <= queue[read_index].z;
+    end
+    if (!rst_n) begin
+      out_hdr_valid <= 1'b0;
+    end else begin
+      out_hdr_valid <= pop;
+    end
+  end
+
+endmodule
