@@ -2,12 +2,11 @@
 
 module pmd_re_issue #(
     parameter int unsigned NR = 4,
-    // Layers do not change how REs are issued
-    /* verilator lint_off UNUSEDPARAM */
     parameter int unsigned NT_MAX = 4,
-    /* verilator lint_on UNUSEDPARAM */
     parameter int unsigned Y_W = 21,
-    parameter int unsigned RE_INTERVAL = 4
+    parameter int unsigned RE_INTERVAL = 4,
+    // Cycles for a K-best RE of the slow class to leave every tree level
+    parameter int unsigned KBEST_DRAIN = 52 * NT_MAX + 18
 ) (
     input logic clk,
     input logic rst_n,
@@ -28,6 +27,7 @@ module pmd_re_issue #(
   localparam int unsigned GAP_W = $clog2(2 * RE_INTERVAL);
   localparam int unsigned OUTSTANDING_W = ROB_W + 1;
   localparam int unsigned OVERFLOW_W = 5;
+  localparam int unsigned DRAIN_W = $clog2(KBEST_DRAIN + 1);
 
   // Local copy of each context
   logic        [          CTX-1:0] held;
@@ -44,6 +44,8 @@ module pmd_re_issue #(
   logic        [        CTX_W-1:0] current;
   logic        [   RE_COUNT_W-1:0] re_index;
   logic        [        GAP_W-1:0] gap;
+  logic        [      DRAIN_W-1:0] drain;
+  logic                            draining;
   logic        [OUTSTANDING_W-1:0] outstanding;
   logic        [        ROB_W-1:0] seq;
   logic        [       RE_BUF_W:0] read_pointer;
@@ -116,10 +118,25 @@ module pmd_re_issue #(
     end
   end
 
+  // Drain the tree before a fast K-best RE follows a slow one
+  // Tree levels have a fixed latency per speed class, so a fast RE that
+  // overtook a slow one would meet a sorter engine that is still busy.
+  assign draining = kbest[current] && !slow[current] && (drain != '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drain <= '0;
+    end else if (issue && kbest[current] && slow[current]) begin
+      drain <= DRAIN_W'(KBEST_DRAIN);
+    end else if (drain != '0) begin
+      drain <= drain - 1'b1;
+    end
+  end
+
   // Issue the current group's REs, skipping a malformed group
   assign skip = held[current] && malformed[current];
   assign issue = held[current] && !malformed[current] && ready[current] && (gap == '0) &&
-      (outstanding < OUTSTANDING_W'(ROB_DEPTH));
+      (outstanding < OUTSTANDING_W'(ROB_DEPTH)) && !draining;
   assign last = re_index == re_count[current] - 1'b1;
   assign finish = skip || (issue && last);
 

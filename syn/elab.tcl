@@ -17,8 +17,10 @@ if { [info exists ::env(ELAB_LIST)] } {
 }
 yosys proc
 
-# Allow latches only inside pmd_clock_gate
-yosys select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr %u %u pmd_clock_gate/* %d
+# Allow latches only from pmd_clock_gate. The slang frontend flattens the
+# design, so the clock gate's latch is found by its source file.
+yosys select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr %u %u a:src=*pmd_clock_gate.sv* %d
+yosys select -assert-max 1 t:\$dlatch a:src=*pmd_clock_gate.sv* %i
 yosys log "elab: no latch outside pmd_clock_gate"
 
 # Find loops, undriven and multiply driven nets across the hierarchy

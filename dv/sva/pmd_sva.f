@@ -1,0 +1,35 @@
+// Checkers and their binds for the handset build
+dv/sva/pmd_cordic_checker.sv
+dv/sva/pmd_ingest_checker.sv
+dv/sva/pmd_job_queue_checker.sv
+dv/sva/pmd_kbest_checker.sv
+dv/sva/pmd_kbest_sorter_checker.sv
+dv/sva/pmd_list_llr_checker.sv
+dv/sva/pmd_lmmse_llr_checker.sv
+dv/sva/pmd_mve_checker.sv
+dv/sva/pmd_pack_checker.sv
+dv/sva/pmd_qrd_checker.sv
+dv/sva/pmd_qrd_step_checker.sv
+dv/sva/pmd_ram_checker.sv
+dv/sva/pmd_re_issue_checker.sv
+dv/sva/pmd_recip_checker.sv
+dv/sva/pmd_regs_checker.sv
+dv/sva/pmd_rinv_checker.sv
+dv/sva/pmd_select_checker.sv
+dv/sva/pmd_cordic_bind.sv
+dv/sva/pmd_ingest_bind.sv
+dv/sva/pmd_job_queue_bind.sv
+dv/sva/pmd_kbest_bind.sv
+dv/sva/pmd_kbest_sorter_bind.sv
+dv/sva/pmd_list_llr_bind.sv
+dv/sva/pmd_lmmse_llr_bind.sv
+dv/sva/pmd_mve_bind.sv
+dv/sva/pmd_pack_bind.sv
+dv/sva/pmd_qrd_bind.sv
+dv/sva/pmd_qrd_step_bind.sv
+dv/sva/pmd_ram_1r1w_bind.sv
+dv/sva/pmd_re_issue_bind.sv
+dv/sva/pmd_recip_bind.sv
+dv/sva/pmd_regs_bind.sv
+dv/sva/pmd_rinv_bind.sv
+dv/sva/pmd_select_bind.sv

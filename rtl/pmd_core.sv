@@ -1,0 +1,380 @@
+// Detector core
+
+module pmd_core
+  import pmd_pkg::*;
+#(
+    parameter int unsigned NR          = NR_HS,
+    parameter int unsigned NT_MAX      = NT_MAX_HS,
+    parameter int unsigned Y_W         = Y_W_HS,
+    parameter int unsigned RE_INTERVAL = RE_INTERVAL_HS,
+    parameter int unsigned MIN_RBS     = MIN_RBS_HS,
+    parameter bit          CPE         = 1'b0
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input  logic                    psel,
+    input  logic                    penable,
+    input  logic                    pwrite,
+    input  logic [  APB_ADDR_W-1:0] paddr,
+    input  logic [  APB_DATA_W-1:0] pwdata,
+    input  logic [APB_DATA_W/8-1:0] pstrb,
+    input  logic [             2:0] pprot,
+    output logic [  APB_DATA_W-1:0] prdata,
+    output logic                    pready,
+    output logic                    pslverr,
+    output logic                    irq,
+
+    pmd_axis_if.sink   ch,
+    pmd_axis_if.sink   re,
+    pmd_axis_if.source llr,
+    pmd_ring_if.regs   ring,
+    pmd_fault_if.sink  fault_dma
+);
+
+  localparam int unsigned KBEST_LANES = K_FAST_MAX / RE_INTERVAL;
+  localparam int unsigned KBEST_ENGINE_W = $clog2(2 * KBEST_LANES);
+
+  // K-best clock domain
+  logic kbest_clk_force;
+  logic kbest_enable;
+  logic kbest_clk;
+  logic kbest_busy;
+  logic list_busy;
+  // The engine count is kept inside the search and matched by the issue intervals
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [KBEST_ENGINE_W-1:0] kbest_next_engine;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Control
+  pmd_ctrl_if ctrl (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  pmd_job_if job (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  pmd_table_if tables (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  pmd_status_if status (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  pmd_fault_if fault_queue (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  pmd_fault_if fault_ingest (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  pmd_fault_if fault_issue (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  pmd_fault_if fault_qrd (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  // Group path
+  pmd_qrd_in_if #(
+      .NR    (NR),
+      .NT_MAX(NT_MAX)
+  ) qrd_in (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  pmd_qrd_out_if #(
+      .NR    (NR),
+      .NT_MAX(NT_MAX)
+  ) qrd_out (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  pmd_qrd_out_if #(
+      .NR    (NR),
+      .NT_MAX(NT_MAX)
+  ) selected (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  pmd_grp_info_if #(
+      .NT_MAX(NT_MAX)
+  ) info (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  pmd_grp_param_if #(
+      .NR    (NR),
+      .NT_MAX(NT_MAX)
+  ) param (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  pmd_release_if release_bus (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  // RE path
+  pmd_rebuf_if #(
+      .NR(NR)
+  ) rebuf (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  pmd_re_if #(
+      .NR (NR),
+      .Y_W(Y_W)
+  ) re_issued (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  pmd_vec_if #(
+      .NT_MAX(NT_MAX)
+  ) estimate (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  pmd_llr_if #(
+      .NT_MAX(NT_MAX)
+  ) lmmse_llr (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  pmd_llr_if #(
+      .NT_MAX(NT_MAX)
+  ) kbest_llr (
+      .clk  (kbest_clk),
+      .rst_n(rst_n)
+  );
+
+  pmd_kbest_list_if #(
+      .NT_MAX(NT_MAX),
+      .LANES (KBEST_LANES)
+  ) final_list (
+      .clk  (kbest_clk),
+      .rst_n(rst_n)
+  );
+
+  // Registers and job queue
+  pmd_regs #(
+      .NR    (NR),
+      .NT_MAX(NT_MAX),
+      .CPE   (CPE)
+  ) u_regs (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .psel           (psel),
+      .penable        (penable),
+      .pwrite         (pwrite),
+      .paddr          (paddr),
+      .pwdata         (pwdata),
+      .pstrb          (pstrb),
+      .pprot          (pprot),
+      .prdata         (prdata),
+      .pready         (pready),
+      .pslverr        (pslverr),
+      .irq            (irq),
+      .kbest_clk_force(kbest_clk_force),
+      .ctrl           (ctrl),
+      .tables         (tables),
+      .ring           (ring),
+      .fault_queue    (fault_queue),
+      .fault_ingest   (fault_ingest),
+      .fault_issue    (fault_issue),
+      .fault_qrd      (fault_qrd),
+      .fault_dma      (fault_dma),
+      .status         (status)
+  );
+
+  pmd_job_queue #(
+      .NR    (NR),
+      .NT_MAX(NT_MAX),
+      .CPE   (CPE)
+  ) u_job_queue (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .ctrl  (ctrl),
+      .job   (job),
+      .status(status),
+      .fault (fault_queue)
+  );
+
+  // Ingest and RE issue
+  pmd_ingest #(
+      .NR     (NR),
+      .NT_MAX (NT_MAX),
+      .MIN_RBS(MIN_RBS)
+  ) u_ingest (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .ch         (ch),
+      .re         (re),
+      .job        (job),
+      .qrd        (qrd_in),
+      .info       (info),
+      .release_bus(release_bus),
+      .fault      (fault_ingest),
+      .rebuf      (rebuf)
+  );
+
+  pmd_re_issue #(
+      .NR         (NR),
+      .NT_MAX     (NT_MAX),
+      .Y_W        (Y_W),
+      .RE_INTERVAL(RE_INTERVAL)
+  ) u_re_issue (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .rebuf      (rebuf),
+      .info       (info),
+      .param      (param),
+      .release_bus(release_bus),
+      .re         (re_issued),
+      .fault      (fault_issue)
+  );
+
+  // QRD, selection and R inversion
+  pmd_qrd #(
+      .NR    (NR),
+      .NT_MAX(NT_MAX)
+  ) u_qrd (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .in   (qrd_in),
+      .out  (qrd_out),
+      .fault(fault_qrd)
+  );
+
+  pmd_select #(
+      .NR    (NR),
+      .NT_MAX(NT_MAX)
+  ) u_select (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .in    (qrd_out),
+      .out   (selected),
+      .tables(tables)
+  );
+
+  pmd_rinv #(
+      .NR    (NR),
+      .NT_MAX(NT_MAX)
+  ) u_rinv (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .in    (selected),
+      .param (param),
+      .labels(tables)
+  );
+
+  // Matrix-vector engine and LMMSE detector
+  pmd_mve #(
+      .NR    (NR),
+      .NT_MAX(NT_MAX),
+      .Y_W   (Y_W)
+  ) u_mve (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .re   (re_issued),
+      .param(param),
+      .out  (estimate)
+  );
+
+  pmd_lmmse_llr #(
+      .NT_MAX(NT_MAX)
+  ) u_lmmse_llr (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .in   (estimate),
+      .param(param),
+      .info (info),
+      .out  (lmmse_llr)
+  );
+
+  // Gate the K-best clock
+  // The RE issue wakes the tree a fixed MVE latency ahead of its first RE, and
+  // the tree's own inputs and busy flags keep it running until it is empty.
+  pmd_kbest_gate u_kbest_gate (
+      .rst_n      (rst_n),
+      .active     (re_issued.valid && re_issued.tag.kbest),
+      .re_valid   (estimate.valid && estimate.tag.kbest),
+      .info_valid (info.valid),
+      .param_valid(param.valid),
+      .kbest_busy (kbest_busy),
+      .list_busy  (list_busy),
+      .enable     (kbest_enable)
+  );
+
+  pmd_clock_gate u_kbest_clock_gate (
+      .clk         (clk),
+      .enable      (kbest_enable),
+      .force_enable(kbest_clk_force),
+      .gated_clk   (kbest_clk)
+  );
+
+  // K-best search and list LLRs
+  pmd_kbest #(
+      .NT_MAX     (NT_MAX),
+      .RE_INTERVAL(RE_INTERVAL)
+  ) u_kbest (
+      .clk        (kbest_clk),
+      .rst_n      (rst_n),
+      .in         (estimate),
+      .param      (param),
+      .info       (info),
+      .out        (final_list),
+      .busy       (kbest_busy),
+      .next_engine(kbest_next_engine)
+  );
+
+  pmd_list_llr #(
+      .NT_MAX     (NT_MAX),
+      .RE_INTERVAL(RE_INTERVAL)
+  ) u_list_llr (
+      .clk  (kbest_clk),
+      .rst_n(rst_n),
+      .in   (final_list),
+      .param(param),
+      .info (info),
+      .out  (kbest_llr),
+      .busy (list_busy)
+  );
+
+  // Output packer
+  pmd_pack #(
+      .NT_MAX(NT_MAX)
+  ) u_pack (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .lmmse      (lmmse_llr),
+      .kbest      (kbest_llr),
+      .info       (info),
+      .param      (param),
+      .llr        (llr),
+      .status     (status),
+      .release_bus(release_bus)
+  );
+
+endmodule
