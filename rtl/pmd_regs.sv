@@ -65,7 +65,9 @@ module pmd_regs
   localparam logic [APB_ADDR_W-1:0] ADDR_RING_CTRL = 12'h414;
 
   localparam word_t ID_VALUE = 32'h504D_4401;
-  localparam word_t BUILD_VALUE = {15'd0, CPE, 4'($clog2(CTX)), 1'b0, 3'(SLOTS), 4'(NT_MAX), 4'(NR)};
+  localparam word_t BUILD_VALUE = {
+    15'd0, CPE, 4'($clog2(CTX)), 1'b0, 3'(SLOTS), 4'(NT_MAX), 4'(NR)
+  };
 
   // Interrupt causes
   localparam int unsigned IRQ_COMPLETION = 0;
