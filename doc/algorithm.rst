@@ -230,10 +230,12 @@ K-best groups
 
 * Filter ``F[j][q] = Q1H[j][q]`` and MVE shift 20, which gives z in units of a quarter of
   Hc's scale.
-* Tree matrix ``Rt[i][k] = sat_16(rnd(R[i][k], 2))``.
-* PED shift ``sP = max(0, 2 lz(sigma_e) - 10)``, or 0 when sigma_e is 0.
+* Tree matrix ``Rt[i][k] = sat_16(rnd(R[i][k], 2))``. Its diagonal is real, so
+  ``Im Rt[i][i]`` is zero.
+* PED shift ``sP = max(0, 2 lz(sigma_e) - 10)``, or 0 when sigma_e is 0. It lies in 0 to
+  16 because sigma_e is below 2^14.
 * Scale: ``recip(Es * sigma_e^2)`` gives ``(z, P)``; every layer gets scale z and scale
-  shift ``P + 8 - sP``.
+  shift ``P + 8 - sP``, and the list LLR unit uses those of layer 0.
 
 The output gain is part of neither scale.
 
@@ -258,7 +260,8 @@ For sorted layer j with ``beta = beta_j``, and each axis of ``x[j]``:
    ``sat_24(rsh(Dr * z_j, shift_j))`` with the layer's scale and scale shift.
 
 Symbol bit b takes the LLR of the axis and axis bit that the bit map names. LMMSE LLRs are
-never missing a hypothesis. Internal LLRs have 4 fraction bits.
+never missing a hypothesis. Internal LLRs have 4 fraction bits. Both LLR units give zero,
+not missing, for layers at and beyond L and for bits at and beyond Q.
 
 K-best search
 -------------
