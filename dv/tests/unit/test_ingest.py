@@ -46,7 +46,8 @@ SOURCES = [
     "dv/tests/unit/pmd_ingest_tb.sv",
 ]
 
-CTX = 8
+CTX = 32
+RE_BUF_DEPTH = 512
 ROB_DEPTH = 64
 SLOTS = 4
 QR_W = 18
@@ -1166,9 +1167,9 @@ async def context_and_credit_limits(dut):
     params = BUILDS[build]
     rng = random.Random(cocotb.RANDOM_SEED + 4)
     traffic = Traffic(build, rng)
-    traffic.full_job(traffic.job(groups=12, rbs=params["MIN_RBS"]))
+    traffic.full_job(traffic.job(groups=CTX + 4, rbs=params["MIN_RBS"]))
     for _ in range(2):
-        traffic.full_job(traffic.job(groups=4, rbs=4))
+        traffic.full_job(traffic.job(groups=8, rbs=4))
     knobs = Knobs(
         valid_probability=1.0,
         qrd_ready_probability=1.0,
@@ -1189,7 +1190,7 @@ async def context_and_credit_limits(dut):
             await FallingEdge(dut.clk)
             write = int(dut.u_ingest.write_pointer.value)
             read = int(dut.u_re_issue.read_pointer.value)
-            peak = max(peak, (write - read) % 512)
+            peak = max(peak, (write - read) % (2 * RE_BUF_DEPTH))
 
     watcher = cocotb.start_soon(watch())
     await _run_traffic(dut, traffic, knobs, "context_and_credit_limits", bench)
@@ -1199,8 +1200,13 @@ async def context_and_credit_limits(dut):
         bench.max_outstanding, bench.max_held, peak,
     )
     assert bench.max_outstanding == ROB_DEPTH, f"credits peaked at {bench.max_outstanding}"
-    assert bench.max_held == CTX, f"contexts peaked at {bench.max_held}"
-    assert peak == 256, f"RE buffer peaked at {peak} slots"
+    # The CPE's smallest group has 24 REs, so its RE buffer fills before every
+    # context is taken, and there the context limit is only checked as a bound.
+    if build == "handset":
+        assert bench.max_held == CTX, f"contexts peaked at {bench.max_held}"
+    else:
+        assert bench.max_held <= CTX, f"contexts peaked at {bench.max_held}"
+    assert peak == RE_BUF_DEPTH, f"RE buffer peaked at {peak} slots"
 
 
 # Pytest entry points

@@ -13,7 +13,7 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 import pmd_sim
 from pmd_model import fixed
 
-CTX = 8
+CTX = 32
 KB_Z_W = 20
 KB_R_W = 16
 PED_W = 20
@@ -27,7 +27,7 @@ SHIFT_W = 7
 K_FAST_MAX = 8
 
 # Tag fields, least significant first
-TAG_FIELDS = (("y_overflow", 5), ("kbest", 1), ("last", 1), ("first", 1), ("re_index", 6), ("seq", 6), ("ctx", 3))
+TAG_FIELDS = (("y_overflow", 5), ("kbest", 1), ("last", 1), ("first", 1), ("re_index", 6), ("seq", 6), ("ctx", 5))
 
 # The group path gives PED shifts of 0 to 16, because sigma_e stays below 2^14
 PED_SHIFT_MAX = 16

@@ -12,7 +12,7 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 import pmd_sim
 from pmd_model import fixed
 
-CTX = 8
+CTX = 32
 PED_W = 20
 PED_MAX = (1 << PED_W) - 1
 LI_W = 24
@@ -25,7 +25,7 @@ K_FAST_MAX = 8
 K_MAX = 16
 
 # Tag fields, least significant first
-TAG_FIELDS = (("y_overflow", 5), ("kbest", 1), ("last", 1), ("first", 1), ("re_index", 6), ("seq", 6), ("ctx", 3))
+TAG_FIELDS = (("y_overflow", 5), ("kbest", 1), ("last", 1), ("first", 1), ("re_index", 6), ("seq", 6), ("ctx", 5))
 
 # Scale shifts the model's rsh handles for every PED difference
 SHIFT_RANGE = (-24, 62)

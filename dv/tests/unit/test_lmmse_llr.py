@@ -13,7 +13,7 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 import pmd_sim
 from pmd_model import fixed
 
-CTX = 8
+CTX = 32
 KB_Z_W = 20
 BETA_W = 17
 SCALE_W = 17
@@ -23,7 +23,7 @@ Q_MAX = 6
 PAM_MAX = 8
 
 # Tag fields, least significant first
-TAG_FIELDS = (("y_overflow", 5), ("kbest", 1), ("last", 1), ("first", 1), ("re_index", 6), ("seq", 6), ("ctx", 3))
+TAG_FIELDS = (("y_overflow", 5), ("kbest", 1), ("last", 1), ("first", 1), ("re_index", 6), ("seq", 6), ("ctx", 5))
 
 # The model's rsh holds a left shift of the largest product within 64 bits only
 # down to -22, and its rnd takes right shifts up to 62.

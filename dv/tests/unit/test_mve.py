@@ -28,7 +28,7 @@ SOURCES = [
     "dv/tests/unit/pmd_mve_tb.sv",
 ]
 F_W = fixed.F_W
-CTX = 8
+CTX = 32
 ROB_DEPTH = 64
 RANDOM_GROUPS = {"hs": 300, "cpe": 150}
 

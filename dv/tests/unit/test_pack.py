@@ -13,7 +13,7 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 import pmd_sim
 from pmd_model import fixed
 
-CTX = 8
+CTX = 32
 ROB_DEPTH = 64
 Q_MAX = 6
 LI_W = 24
@@ -21,7 +21,7 @@ LLRS_PER_BEAT = 8
 STATUS_MALFORMED = 1
 LI_LIMIT = 1 << (LI_W - 1)
 
-TAG_FIELDS = (("y_overflow", 5), ("kbest", 1), ("last", 1), ("first", 1), ("re_index", 6), ("seq", 6), ("ctx", 3))
+TAG_FIELDS = (("y_overflow", 5), ("kbest", 1), ("last", 1), ("first", 1), ("re_index", 6), ("seq", 6), ("ctx", 5))
 
 
 def pack_tag(**fields):
