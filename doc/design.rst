@@ -1,0 +1,103 @@
+Microarchitecture
+=================
+
+The core (``pmd_core``) is shared by both builds and is wired from units that talk over
+SystemVerilog interfaces. Work runs at two rates. The group path (ingest, QRD, selector,
+R inversion) handles one channel matrix per resource-block group, and the RE path (RE
+issue, matrix-vector engine, one of the two detectors, packer) handles one received
+vector per RE interval. This page gives what you need to read the RTL: how the units
+hand work on, their latencies, and the rules that keep the RE path free of backpressure.
+
+Units
+-----
+
+=================== ============================= ============================================
+Module              Files                         Role
+=================== ============================= ============================================
+``pmd_regs``        ``pmd_regs.sv``               APB4 registers, tables, faults, interrupt
+``pmd_job_queue``   ``pmd_job_queue.sv``,         Descriptor slots, validation, job start,
+                    ``pmd_desc_check.sv``         in-order completion records
+``pmd_ingest``      ``pmd_ingest*.sv``,           Packet matching, shared exponent, scaling,
+                    ``pmd_normalize.sv``          context allocation, RE buffer writes
+``pmd_re_issue``    ``pmd_re_issue.sv``           RE buffer reads, y scaling, tags, credits
+``pmd_qrd``         ``pmd_qrd*.sv``,              Sorted MMSE-extended QRD on CORDIC lanes
+                    ``pmd_cordic.sv``
+``pmd_select``      ``pmd_select.sv``             Spread and margin metrics, threshold look-up
+``pmd_rinv``        ``pmd_rinv*.sv``,             R inverse, LMMSE filter, bias and scales,
+                    ``pmd_recip.sv``              K-best tree matrix and scale
+``pmd_mve``         ``pmd_mve.sv``                F y per RE for both detectors
+``pmd_lmmse_llr``   ``pmd_lmmse_llr.sv``          Per-axis max-log LLRs from the estimate
+``pmd_kbest``       ``pmd_kbest*.sv``             One stage per real level, insertion merge
+``pmd_list_llr``    ``pmd_list_llr.sv``           Max-log LLRs over the final list
+``pmd_pack``        ``pmd_pack*.sv``              Reorder buffer, gain, clip, beats, status
+=================== ============================= ============================================
+
+RAMs are instantiated through ``pmd_ram_sp`` and ``pmd_ram_1r1w`` and the K-best clock
+gate through ``pmd_clock_gate``.
+
+Group contexts
+--------------
+
+Every group takes a context from a circular set of 32, in ingest order, and gives it back
+in the same order when its status beat has left the packer. MALFORMED groups take one too,
+so that order is kept, but they get no QRD, no parameters and no REs. Two broadcasts fill
+each RE-path unit's own context-indexed copy: ``pmd_grp_info_if`` from ingest at
+allocation, and ``pmd_grp_param_if`` from R inversion when the group's parameters are
+ready. No RE-path unit reads a live register, so a detector change between groups and
+output backpressure cost no throughput and cannot mix parameters (DR1).
+
+The number of contexts covers the group-path latency at the minimum group period. In the
+handset the QRD alone holds ten 48-cycle periods, so eight contexts were too few.
+
+Latencies and intervals
+-----------------------
+
+Cycle counts below were measured by the unit tests named in the last column.
+
+=================== =============== =============== ====================================
+Unit                Handset         CPE             Test
+=================== =============== =============== ====================================
+QRD interval        40 cycles       144 cycles      ``test_qrd.py``, back_to_back_interval
+QRD latency         463 cycles      1,544 cycles    ``test_qrd.py``
+R inversion         31 / 75 to 78   154 / 273 to    ``test_rinv.py``
+(interval/latency)                  280
+Reciprocal          10 cycles       10 cycles       ``test_recip.py``
+MVE                 12 cycles       17 cycles       ``test_mve.py``
+K-best level        18 (K<=8),      18, 26          ``test_kbest.py``
+                    26 (K>8)
+K-best RE to LLR    158 / 230       306 / 442       ``test_kbest.py``
+=================== =============== =============== ====================================
+
+RE path rules
+-------------
+
+There is no backpressure inside the RE path. The RE issue enforces every rule that the
+units behind it rely on:
+
+* One RE per RE interval (4 cycles handset, 8 CPE), or two intervals for a K-best group
+  with K above 8.
+* Fewer REs issued and not yet drained than the 64 reorder-buffer entries.
+* No RE of a group before its parameters have been broadcast.
+* After an RE of a K-best group with K above 8, no RE of a K-best group with K of 8 or
+  less for ``52 NT_MAX + 18`` cycles, so that the tree is empty before the faster class
+  enters it (DR2). Within a class, and from the fast class to the slow one, the interval
+  alone keeps every sorter engine free, because a level's latency is fixed by the class
+  and the n-th K-best RE always uses engine n modulo the engine count.
+
+R inversion keeps its broadcasts at least NT_MAX cycles apart, because the MVE writes one
+row of F per cycle into its context store.
+
+K-best search
+-------------
+
+Each real level expands its parents (two per cycle in the handset, one in the CPE),
+cancels the interference of decided symbols with shifts and adds, orders each parent's
+children in Schnorr-Euchner order by exact compares, and forms child PEDs with one
+multiply per stage. Survivors are chosen by insertion-merge engines, four per level in
+the handset and two in the CPE, each taking 2K cycles per RE. Levels with K or fewer
+candidates, zero-energy layers and levels above the job's layers go through the same
+engines with the PED left out of the key, so their latency equals that of a sorting level.
+
+The K-best levels and the list LLR unit run on a gated clock. The gate opens when the RE
+issue sends a K-best RE, for every broadcast (to update the context copies), and while
+either unit holds work, and CTRL.KBEST_CLK_FORCE or reset holds it open.
