@@ -58,7 +58,7 @@ Cycle counts below were measured by the unit tests named in the last column.
 Unit                Handset         CPE             Test
 =================== =============== =============== ====================================
 QRD interval        40 cycles       144 cycles      ``test_qrd.py``, back_to_back_interval
-QRD latency         463 cycles      1,544 cycles    ``test_qrd.py``
+QRD latency         462 cycles      1,543 cycles    ``test_qrd.py``
 R inversion         31 / 75 to 78   154 / 273 to    ``test_rinv.py``
 (interval/latency)                  280
 Reciprocal          10 cycles       10 cycles       ``test_recip.py``

@@ -7,19 +7,19 @@ module pmd_cordic
     parameter int unsigned TAG_W = 1,
     localparam int unsigned VECTOR_W = (VECTORS > 1) ? $clog2(VECTORS) : 1
 ) (
-    input  logic                       clk,
-    input  logic                       rst_n,
-    input  logic                       in_valid,
-    input  logic                       in_vectoring,
-    input  logic        [VECTOR_W-1:0] in_slot,
-    input  logic signed [    QR_W-1:0] in_x,
-    input  logic signed [    QR_W-1:0] in_y,
-    input  logic        [   TAG_W-1:0] in_tag,
-    output logic                       out_valid,
-    output logic        [VECTOR_W-1:0] out_slot,
-    output logic signed [    QR_W-1:0] out_x,
-    output logic signed [    QR_W-1:0] out_y,
-    output logic        [   TAG_W-1:0] out_tag
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  logic                        in_valid,
+    input  logic                        in_vectoring,
+    input  logic        [ VECTOR_W-1:0] in_slot,
+    input  logic signed [QR_WORK_W-1:0] in_x,
+    input  logic signed [QR_WORK_W-1:0] in_y,
+    input  logic        [    TAG_W-1:0] in_tag,
+    output logic                        out_valid,
+    output logic        [ VECTOR_W-1:0] out_slot,
+    output logic signed [QR_WORK_W-1:0] out_x,
+    output logic signed [QR_WORK_W-1:0] out_y,
+    output logic        [    TAG_W-1:0] out_tag
 );
 
   localparam int unsigned GAIN_SHIFT = CORDIC_GAIN_FRAC + CORDIC_GUARD;
@@ -50,19 +50,19 @@ module pmd_cordic
     return base + (operand ^ {CORDIC_W{subtract}}) + CORDIC_W'(subtract);
   endfunction
 
-  function automatic logic signed [QR_W-1:0] compensate(logic signed [PRODUCT_W-1:0] product);
+  function automatic logic signed [QR_WORK_W-1:0] compensate(logic signed [PRODUCT_W-1:0] product);
     logic signed [PRODUCT_W-1:0] rounded;
     rounded = (product + (PRODUCT_W'(1) <<< (GAIN_SHIFT - 1))) >>> GAIN_SHIFT;
-    if (rounded > PRODUCT_W'((1 << (QR_W - 1)) - 1)) begin
-      return QR_W'((1 << (QR_W - 1)) - 1);
-    end else if (rounded < -PRODUCT_W'(1 << (QR_W - 1))) begin
-      return QR_W'(-(1 << (QR_W - 1)));
+    if (rounded > PRODUCT_W'((1 << (QR_WORK_W - 1)) - 1)) begin
+      return QR_WORK_W'((1 << (QR_WORK_W - 1)) - 1);
+    end else if (rounded < -PRODUCT_W'(1 << (QR_WORK_W - 1))) begin
+      return QR_WORK_W'(-(1 << (QR_WORK_W - 1)));
     end
-    return QR_W'(rounded);
+    return QR_WORK_W'(rounded);
   endfunction
 
   // Widen and flip into the right half plane
-  assign flip = in_vectoring ? in_x[QR_W-1] : held_flip[in_slot];
+  assign flip = in_vectoring ? in_x[QR_WORK_W-1] : held_flip[in_slot];
   assign entry_x = CORDIC_W'(in_x) <<< CORDIC_GUARD;
   assign entry_y = CORDIC_W'(in_y) <<< CORDIC_GUARD;
 

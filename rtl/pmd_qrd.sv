@@ -61,8 +61,8 @@ module pmd_qrd
   logic                           fetch_valid           [     NT_MAX];
   logic        [GROUP_SLOT_W-1:0] fetch_slot            [     NT_MAX];
   logic        [    COLUMN_W-1:0] fetch_column          [     NT_MAX];
-  logic signed [        QR_W-1:0] fetch_re              [     NT_MAX] [    NR];
-  logic signed [        QR_W-1:0] fetch_im              [     NT_MAX] [    NR];
+  logic signed [   QR_WORK_W-1:0] fetch_re              [     NT_MAX] [    NR];
+  logic signed [   QR_WORK_W-1:0] fetch_im              [     NT_MAX] [    NR];
 
   logic                           row_valid             [     NT_MAX];
   logic        [GROUP_SLOT_W-1:0] row_slot              [     NT_MAX];
@@ -148,8 +148,8 @@ module pmd_qrd
     logic                           serve_valid;
     logic        [GROUP_SLOT_W-1:0] serve_slot;
     logic        [    COLUMN_W-1:0] serve_column;
-    logic signed [        QR_W-1:0] serve_re     [NR];
-    logic signed [        QR_W-1:0] serve_im     [NR];
+    logic signed [   QR_WORK_W-1:0] serve_re     [NR];
+    logic signed [   QR_WORK_W-1:0] serve_im     [NR];
 
     if (step + 1 < NT_MAX) begin : g_served
       assign serve_valid = fetch_valid[step+1];

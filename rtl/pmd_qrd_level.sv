@@ -11,55 +11,55 @@ module pmd_qrd_level
     input logic clk,
     input logic rst_n,
 
-    input logic                      in_valid,
-    input logic        [INDEX_W-1:0] in_index,
-    input logic                      in_pivot,
-    input logic signed [   QR_W-1:0] in_re,
-    input logic signed [   QR_W-1:0] in_im,
-    input logic        [  TAG_W-1:0] in_tag,
+    input logic                        in_valid,
+    input logic        [  INDEX_W-1:0] in_index,
+    input logic                        in_pivot,
+    input logic signed [QR_WORK_W-1:0] in_re,
+    input logic signed [QR_WORK_W-1:0] in_im,
+    input logic        [    TAG_W-1:0] in_tag,
 
-    input logic signed [QR_W-1:0] tail_re,
-    input logic signed [QR_W-1:0] tail_im,
+    input logic signed [QR_WORK_W-1:0] tail_re,
+    input logic signed [QR_WORK_W-1:0] tail_im,
 
-    output logic                      out_valid,
-    output logic        [INDEX_W-1:0] out_index,
-    output logic                      out_pivot,
-    output logic signed [   QR_W-1:0] out_re,
-    output logic signed [   QR_W-1:0] out_im,
-    output logic        [  TAG_W-1:0] out_tag,
+    output logic                        out_valid,
+    output logic        [  INDEX_W-1:0] out_index,
+    output logic                        out_pivot,
+    output logic signed [QR_WORK_W-1:0] out_re,
+    output logic signed [QR_WORK_W-1:0] out_im,
+    output logic        [    TAG_W-1:0] out_tag,
 
-    output logic                      done_valid,
-    output logic        [INDEX_W-1:0] done_pair,
-    output logic signed [   QR_W-1:0] done_re,
-    output logic signed [   QR_W-1:0] done_im,
-    output logic        [  TAG_W-1:0] done_tag
+    output logic                        done_valid,
+    output logic        [  INDEX_W-1:0] done_pair,
+    output logic signed [QR_WORK_W-1:0] done_re,
+    output logic signed [QR_WORK_W-1:0] done_im,
+    output logic        [    TAG_W-1:0] done_tag
 );
 
   localparam int unsigned VECTOR_W = (PAIRS > 1) ? $clog2(PAIRS) : 1;
   localparam int unsigned LANE_TAG_W = TAG_W + 2;
 
-  logic signed [      QR_W-1:0] held_re;
-  logic signed [      QR_W-1:0] held_im;
+  logic signed [ QR_WORK_W-1:0] held_re;
+  logic signed [ QR_WORK_W-1:0] held_im;
   logic                         pair_load;
   logic        [  VECTOR_W-1:0] pair_slot;
   logic                         pair_pivot;
   logic        [     TAG_W-1:0] pair_tag;
-  logic signed [      QR_W-1:0] pair_a_re;
-  logic signed [      QR_W-1:0] pair_a_im;
-  logic signed [      QR_W-1:0] pair_b_re;
-  logic signed [      QR_W-1:0] pair_b_im;
+  logic signed [ QR_WORK_W-1:0] pair_a_re;
+  logic signed [ QR_WORK_W-1:0] pair_a_im;
+  logic signed [ QR_WORK_W-1:0] pair_b_re;
+  logic signed [ QR_WORK_W-1:0] pair_b_im;
   logic                         issue_re;
   logic                         issue_im;
 
   logic                         lane_valid;
   logic        [  VECTOR_W-1:0] lane_slot;
-  logic signed [      QR_W-1:0] lane_x;
-  logic signed [      QR_W-1:0] lane_y;
+  logic signed [ QR_WORK_W-1:0] lane_x;
+  logic signed [ QR_WORK_W-1:0] lane_y;
   logic        [LANE_TAG_W-1:0] lane_tag;
   logic                         lane_pivot;
   logic                         lane_second;
-  logic signed [      QR_W-1:0] first_x;
-  logic signed [      QR_W-1:0] first_y;
+  logic signed [ QR_WORK_W-1:0] first_x;
+  logic signed [ QR_WORK_W-1:0] first_y;
 
   // Hold the first row of a pair
   always_ff @(posedge clk) begin

@@ -29,10 +29,10 @@ module pmd_qrd_norm
     output logic [        QR_W-2:0] start_sigma_e,
     output logic [      NORM_W-1:0] start_norm   [NT_MAX],
 
-    input  logic                       serve_valid,
-    input  logic        [COLUMN_W-1:0] serve_column,
-    output logic signed [    QR_W-1:0] serve_re    [NR],
-    output logic signed [    QR_W-1:0] serve_im    [NR]
+    input  logic                        serve_valid,
+    input  logic        [ COLUMN_W-1:0] serve_column,
+    output logic signed [QR_WORK_W-1:0] serve_re    [NR],
+    output logic signed [QR_WORK_W-1:0] serve_im    [NR]
 );
 
   localparam int unsigned INTERVAL = COLUMNS * (NR + 1);
@@ -41,7 +41,8 @@ module pmd_qrd_norm
   localparam int unsigned TERMS = 2 * NR + 1;
   localparam int unsigned TREE_LEVELS = $clog2(TERMS);
   localparam int unsigned SQUARE_W = 2 * QR_W;
-  localparam logic signed [QR_W-1:0] ONE = QR_W'(1 << Q_FRAC);
+  localparam int unsigned SUM_W = NORM_W - 2 * QR_WORK_FRAC;
+  localparam logic signed [QR_WORK_W-1:0] ONE = QR_WORK_W'(1 << (Q_FRAC + QR_WORK_FRAC));
 
   logic        [      WAIT_W-1:0] wait_count;
   logic signed [        QR_W-1:0] h_re          [           NR] [NT_MAX];
@@ -54,10 +55,10 @@ module pmd_qrd_norm
   logic        [     LAYER_W-1:0] square_layer;
   logic                           square_valid;
   logic        [     LAYER_W-1:0] square_index;
-  logic        [      NORM_W-1:0] square        [        TERMS];
+  logic        [       SUM_W-1:0] square        [        TERMS];
   logic                           sum_valid     [1:TREE_LEVELS];
   logic        [     LAYER_W-1:0] sum_index     [1:TREE_LEVELS];
-  logic        [      NORM_W-1:0] sum           [1:TREE_LEVELS] [ TERMS];
+  logic        [       SUM_W-1:0] sum           [1:TREE_LEVELS] [ TERMS];
 
   function automatic int unsigned level_terms(int unsigned level);
     return ((TERMS - 1) >> level) + 1;
@@ -92,7 +93,7 @@ module pmd_qrd_norm
     end
   end
 
-  // Square one column per cycle
+  // Square one column per cycle, before the scaling by 8
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       square_active <= 1'b0;
@@ -113,10 +114,10 @@ module pmd_qrd_norm
   always_ff @(posedge clk) begin
     square_index <= square_layer;
     for (int row = 0; row < NR; row++) begin
-      square[2*row]   <= NORM_W'(SQUARE_W'(h_re[row][square_layer] * h_re[row][square_layer]));
-      square[2*row+1] <= NORM_W'(SQUARE_W'(h_im[row][square_layer] * h_im[row][square_layer]));
+      square[2*row]   <= SUM_W'(SQUARE_W'(h_re[row][square_layer] * h_re[row][square_layer]));
+      square[2*row+1] <= SUM_W'(SQUARE_W'(h_im[row][square_layer] * h_im[row][square_layer]));
     end
-    square[TERMS-1] <= NORM_W'(group_sigma_e) * NORM_W'(group_sigma_e);
+    square[TERMS-1] <= SUM_W'(group_sigma_e) * SUM_W'(group_sigma_e);
   end
 
   // Add the squares in a pipelined tree
@@ -147,10 +148,11 @@ module pmd_qrd_norm
     end
   end
 
-  // Hand the group to the first step once its last norm is summed
+  // Hand the group to the first step once its last norm is summed. The sum of the unscaled
+  // squares moves up by 6 bits here, which is the norm of the column scaled by 8.
   always_ff @(posedge clk) begin
     if (sum_valid[TREE_LEVELS]) begin
-      start_norm[sum_index[TREE_LEVELS]] <= sum[TREE_LEVELS][0];
+      start_norm[sum_index[TREE_LEVELS]] <= {sum[TREE_LEVELS][0], (2 * QR_WORK_FRAC)'(0)};
     end
   end
 
@@ -166,13 +168,13 @@ module pmd_qrd_norm
   assign start_layers  = group_layers;
   assign start_sigma_e = group_sigma_e;
 
-  // Serve layer columns from the capture and the identity columns as constants
+  // Serve layer columns scaled by 8 and the identity columns as constants
   always_ff @(posedge clk) begin
     if (serve_valid) begin
       for (int row = 0; row < NR; row++) begin
         if (32'(serve_column) < NT_MAX) begin
-          serve_re[row] <= h_re[row][LAYER_W'(serve_column)];
-          serve_im[row] <= h_im[row][LAYER_W'(serve_column)];
+          serve_re[row] <= QR_WORK_W'(h_re[row][LAYER_W'(serve_column)]) <<< QR_WORK_FRAC;
+          serve_im[row] <= QR_WORK_W'(h_im[row][LAYER_W'(serve_column)]) <<< QR_WORK_FRAC;
         end else begin
           serve_re[row] <= 32'(serve_column) == NT_MAX + row ? ONE : '0;
           serve_im[row] <= '0;

@@ -11,27 +11,27 @@ module pmd_qrd_phase
     input logic clk,
     input logic rst_n,
 
-    input logic                    load,
-    input logic                    load_pivot,
-    input logic signed [ QR_W-1:0] load_re   [ROWS],
-    input logic signed [ QR_W-1:0] load_im   [ROWS],
-    input logic        [TAG_W-1:0] load_tag,
+    input logic                        load,
+    input logic                        load_pivot,
+    input logic signed [QR_WORK_W-1:0] load_re   [ROWS],
+    input logic signed [QR_WORK_W-1:0] load_im   [ROWS],
+    input logic        [    TAG_W-1:0] load_tag,
 
-    output logic                    out_valid,
-    output logic        [ROW_W-1:0] out_row,
-    output logic                    out_pivot,
-    output logic signed [ QR_W-1:0] out_re,
-    output logic signed [ QR_W-1:0] out_im,
-    output logic        [TAG_W-1:0] out_tag
+    output logic                        out_valid,
+    output logic        [    ROW_W-1:0] out_row,
+    output logic                        out_pivot,
+    output logic signed [QR_WORK_W-1:0] out_re,
+    output logic signed [QR_WORK_W-1:0] out_im,
+    output logic        [    TAG_W-1:0] out_tag
 );
 
-  logic                    active;
-  logic        [ROW_W-1:0] row;
-  logic                    pivot;
-  logic        [TAG_W-1:0] tag;
-  logic signed [ QR_W-1:0] column_re[ROWS];
-  logic signed [ QR_W-1:0] column_im[ROWS];
-  logic        [  TAG_W:0] lane_tag;
+  logic                        active;
+  logic        [    ROW_W-1:0] row;
+  logic                        pivot;
+  logic        [    TAG_W-1:0] tag;
+  logic signed [QR_WORK_W-1:0] column_re[ROWS];
+  logic signed [QR_WORK_W-1:0] column_im[ROWS];
+  logic        [      TAG_W:0] lane_tag;
 
   // Walk the rows of the loaded column
   always_ff @(posedge clk) begin

@@ -25,8 +25,8 @@ module pmd_qrd_step
     output logic                           fetch_valid,
     output logic        [GROUP_SLOT_W-1:0] fetch_slot,
     output logic        [    COLUMN_W-1:0] fetch_column,
-    input  logic signed [        QR_W-1:0] fetch_re    [NR],
-    input  logic signed [        QR_W-1:0] fetch_im    [NR],
+    input  logic signed [   QR_WORK_W-1:0] fetch_re    [NR],
+    input  logic signed [   QR_WORK_W-1:0] fetch_im    [NR],
 
     output logic                    next_valid,
     output logic [GROUP_SLOT_W-1:0] next_slot,
@@ -38,8 +38,8 @@ module pmd_qrd_step
     input  logic                           serve_valid,
     input  logic        [GROUP_SLOT_W-1:0] serve_slot,
     input  logic        [    COLUMN_W-1:0] serve_column,
-    output logic signed [        QR_W-1:0] serve_re    [NR],
-    output logic signed [        QR_W-1:0] serve_im    [NR],
+    output logic signed [   QR_WORK_W-1:0] serve_re    [NR],
+    output logic signed [   QR_WORK_W-1:0] serve_im    [NR],
 
     output logic                           row_valid,
     output logic        [GROUP_SLOT_W-1:0] row_slot,
@@ -76,7 +76,7 @@ module pmd_qrd_step
 
   // Column tag carried through the lanes
   localparam int unsigned TAG_W = GROUP_SLOT_W + COLUMN_W + 2;
-  localparam int unsigned ENTRY_W = 2 * QR_W;
+  localparam int unsigned ENTRY_W = 2 * QR_WORK_W;
   localparam int unsigned Q_INDEX_W = $clog2(NR);
   localparam int unsigned ROW_DATA_W = LAYER_W + 2 * QR_W * (NT_MAX + NR);
 
@@ -117,44 +117,47 @@ module pmd_qrd_step
   logic        [     LAYER_W-1:0] sequence_pivot;
   logic        [       ROW_W-1:0] sequence_insert;
   logic        [        QR_W-2:0] sequence_sigma_e;
+  logic signed [   QR_WORK_W-1:0] sigma_entry;
 
   logic                           column_load;
   logic                           column_pivot;
   column_tag_t                    column_tag;
-  logic signed [        QR_W-1:0] column_re        [         ROWS];
-  logic signed [        QR_W-1:0] column_im        [         ROWS];
+  logic signed [   QR_WORK_W-1:0] column_re        [         ROWS];
+  logic signed [   QR_WORK_W-1:0] column_im        [         ROWS];
 
   logic                           phase_valid;
   logic        [       ROW_W-1:0] phase_row;
   logic                           phase_pivot;
-  logic signed [        QR_W-1:0] phase_re;
-  logic signed [        QR_W-1:0] phase_im;
+  logic signed [   QR_WORK_W-1:0] phase_re;
+  logic signed [   QR_WORK_W-1:0] phase_im;
   logic        [       TAG_W-1:0] phase_tag;
 
-  logic signed [        QR_W-1:0] tail_re          [   TAIL_DEPTH];
-  logic signed [        QR_W-1:0] tail_im          [   TAIL_DEPTH];
+  logic signed [   QR_WORK_W-1:0] tail_re          [   TAIL_DEPTH];
+  logic signed [   QR_WORK_W-1:0] tail_im          [   TAIL_DEPTH];
   logic        [      TAIL_W-1:0] tail_write;
   logic        [      TAIL_W-1:0] tail_read;
 
   logic                           survivor_valid   [TREE_LEVELS+1];
   logic        [       ROW_W-1:0] survivor_index   [TREE_LEVELS+1];
   logic                           survivor_pivot   [TREE_LEVELS+1];
-  logic signed [        QR_W-1:0] survivor_re      [TREE_LEVELS+1];
-  logic signed [        QR_W-1:0] survivor_im      [TREE_LEVELS+1];
+  logic signed [   QR_WORK_W-1:0] survivor_re      [TREE_LEVELS+1];
+  logic signed [   QR_WORK_W-1:0] survivor_im      [TREE_LEVELS+1];
   logic        [       TAG_W-1:0] survivor_tag     [TREE_LEVELS+1];
 
   logic                           done_valid       [TREE_LEVELS+1];
   logic        [       ROW_W-1:0] done_pair        [TREE_LEVELS+1];
-  logic signed [        QR_W-1:0] done_re          [TREE_LEVELS+1];
-  logic signed [        QR_W-1:0] done_im          [TREE_LEVELS+1];
+  logic signed [   QR_WORK_W-1:0] done_re          [TREE_LEVELS+1];
+  logic signed [   QR_WORK_W-1:0] done_im          [TREE_LEVELS+1];
   logic        [       TAG_W-1:0] done_tag         [TREE_LEVELS+1];
 
   logic                           final_valid;
   logic                           final_pivot;
-  logic signed [        QR_W-1:0] final_re;
-  logic signed [        QR_W-1:0] final_im;
+  logic signed [   QR_WORK_W-1:0] final_re;
+  logic signed [   QR_WORK_W-1:0] final_im;
   column_tag_t                    final_tag;
 
+  logic signed [        QR_W-1:0] final_out_re;
+  logic signed [        QR_W-1:0] final_out_im;
   logic signed [        QR_W-1:0] result_r_re      [       NT_MAX];
   logic signed [        QR_W-1:0] result_r_im      [       NT_MAX];
   logic signed [        QR_W-1:0] result_q_re      [           NR];
@@ -165,6 +168,13 @@ module pmd_qrd_step
   logic                           result_pass;
   logic        [  ROW_DATA_W-1:0] result_data;
   logic        [  ROW_DATA_W-1:0] stored_data;
+
+  // Entries stay below 2^19.1 in magnitude, so the rounded value always fits its word
+  function automatic logic signed [QR_W-1:0] round_out(logic signed [QR_WORK_W-1:0] entry);
+    logic signed [QR_WORK_W:0] widened;
+    widened = (QR_WORK_W + 1)'(entry) + (QR_WORK_W + 1)'(1 << (QR_WORK_FRAC - 1));
+    return QR_W'(widened >>> QR_WORK_FRAC);
+  endfunction
 
   function automatic logic [COLUMN_W-1:0] column_at(logic [COLUMN_W-1:0] count,
                                                     logic [LAYER_W-1:0] pivot);
@@ -261,6 +271,7 @@ module pmd_qrd_step
     end
   end
 
+  assign sigma_entry  = QR_WORK_W'({1'b0, sequence_sigma_e}) <<< QR_WORK_FRAC;
   assign fetch_valid  = sequence_active && sequence_row == '0;
   assign fetch_slot   = sequence_slot;
   assign fetch_column = column_at(sequence_count, sequence_pivot);
@@ -280,12 +291,12 @@ module pmd_qrd_step
     };
   end
 
-  // Insert the new extension row, sigma_e in the pivot column and zero elsewhere
+  // Insert the new extension row, 8 sigma_e in the pivot column and zero elsewhere
   for (genvar row = 0; row < ROWS; row++) begin : g_insert
-    logic signed [QR_W-1:0] above_re;
-    logic signed [QR_W-1:0] above_im;
-    logic signed [QR_W-1:0] below_re;
-    logic signed [QR_W-1:0] below_im;
+    logic signed [QR_WORK_W-1:0] above_re;
+    logic signed [QR_WORK_W-1:0] above_im;
+    logic signed [QR_WORK_W-1:0] below_re;
+    logic signed [QR_WORK_W-1:0] below_im;
 
     if (row < NR) begin : g_above
       assign above_re = fetch_re[row];
@@ -308,7 +319,7 @@ module pmd_qrd_step
         column_re[row] = above_re;
         column_im[row] = above_im;
       end else if (ROW_W'(row) == sequence_insert) begin
-        column_re[row] = column_pivot ? QR_W'({1'b0, sequence_sigma_e}) : '0;
+        column_re[row] = column_pivot ? sigma_entry : '0;
         column_im[row] = '0;
       end else begin
         column_re[row] = below_re;
@@ -411,18 +422,22 @@ module pmd_qrd_step
   assign final_im    = survivor_im[TREE_LEVELS];
   assign final_tag   = survivor_tag[TREE_LEVELS];
 
+  // Round the working entries to the output words
+  assign final_out_re = round_out(final_re);
+  assign final_out_im = round_out(final_im);
+
   // Collect row STEP of R, by original layer, and of Q1H
   always_ff @(posedge clk) begin
     if (final_valid) begin
       if (32'(final_tag.column) < NT_MAX) begin
-        result_r_re[LAYER_W'(final_tag.column)] <= final_re;
-        result_r_im[LAYER_W'(final_tag.column)] <= final_im;
+        result_r_re[LAYER_W'(final_tag.column)] <= final_out_re;
+        result_r_im[LAYER_W'(final_tag.column)] <= final_out_im;
       end else begin
-        result_q_re[Q_INDEX_W'(final_tag.column-COLUMN_W'(NT_MAX))] <= final_re;
-        result_q_im[Q_INDEX_W'(final_tag.column-COLUMN_W'(NT_MAX))] <= final_im;
+        result_q_re[Q_INDEX_W'(final_tag.column-COLUMN_W'(NT_MAX))] <= final_out_re;
+        result_q_im[Q_INDEX_W'(final_tag.column-COLUMN_W'(NT_MAX))] <= final_out_im;
       end
       if (final_pivot) begin
-        result_small <= final_re < QR_W'(RANK_THRESHOLD);
+        result_small <= final_out_re < QR_W'(RANK_THRESHOLD);
       end
     end
     result_slot <= final_tag.slot;
@@ -489,13 +504,13 @@ module pmd_qrd_step
     logic                    square_last;
     logic [     LAYER_W-1:0] square_layer;
     logic [GROUP_SLOT_W-1:0] square_slot;
-    logic [      2*QR_W-1:0] square_re;
-    logic [      2*QR_W-1:0] square_im;
+    logic [ 2*QR_WORK_W-1:0] square_re;
+    logic [ 2*QR_WORK_W-1:0] square_im;
     logic                    energy_valid;
     logic                    energy_last;
     logic [     LAYER_W-1:0] energy_layer;
     logic [GROUP_SLOT_W-1:0] energy_slot;
-    logic [        2*QR_W:0] energy;
+    logic [   2*QR_WORK_W:0] energy;
     logic [      NORM_W-1:0] energy_norm;
     logic [      NORM_W-1:0] norm_ring         [RING_DEPTH][NT_MAX];
     logic                    unused_serve_slot;
@@ -519,19 +534,19 @@ module pmd_qrd_step
       square_last  <= final_tag.layer_last;
       square_layer <= LAYER_W'(final_tag.column);
       square_slot  <= final_tag.slot;
-      square_re    <= (2 * QR_W)'(final_re * final_re);
-      square_im    <= (2 * QR_W)'(final_im * final_im);
+      square_re    <= (2 * QR_WORK_W)'(final_re * final_re);
+      square_im    <= (2 * QR_WORK_W)'(final_im * final_im);
 
       energy_last  <= square_last;
       energy_layer <= square_layer;
       energy_slot  <= square_slot;
-      energy       <= (2 * QR_W + 1)'(square_re) + (2 * QR_W + 1)'(square_im);
+      energy       <= (2 * QR_WORK_W + 1)'(square_re) + (2 * QR_WORK_W + 1)'(square_im);
       energy_norm  <= norm_ring[RING_W'(square_slot)][square_layer];
     end
 
     always_ff @(posedge clk) begin
       if (energy_valid) begin
-        next_norm[energy_layer] <= energy < (2 * QR_W + 1)'(energy_norm) ?
+        next_norm[energy_layer] <= energy < (2 * QR_WORK_W + 1)'(energy_norm) ?
             energy_norm - NORM_W'(energy) : '0;
       end
       next_slot    <= energy_slot;
@@ -576,8 +591,8 @@ module pmd_qrd_step
           .read_data    (stored)
       );
 
-      assign serve_re[row] = stored[ENTRY_W-1-:QR_W];
-      assign serve_im[row] = stored[QR_W-1:0];
+      assign serve_re[row] = stored[ENTRY_W-1-:QR_WORK_W];
+      assign serve_im[row] = stored[QR_WORK_W-1:0];
     end
   end else begin : g_last
     logic unused_last;

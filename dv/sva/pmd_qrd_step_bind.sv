@@ -29,6 +29,8 @@ bind pmd_qrd_step pmd_qrd_step_checker #(
     .final_valid    (final_valid),
     .final_slot     (final_tag.slot),
     .final_column   (final_tag.column),
+    .final_re       (final_re),
+    .final_im       (final_im),
     .serve_valid    (serve_valid),
     .serve_slot     (serve_slot),
     .serve_column   (serve_column)

@@ -36,9 +36,11 @@ module pmd_qrd_step_checker #(
     input logic [ROW_W-1:0] done_pair [TREE_LEVELS+1],
     input logic [TAG_W-1:0] done_tag  [TREE_LEVELS+1],
 
-    input logic                final_valid,
-    input logic [  SLOT_W-1:0] final_slot,
-    input logic [COLUMN_W-1:0] final_column,
+    input logic                                 final_valid,
+    input logic        [            SLOT_W-1:0] final_slot,
+    input logic        [          COLUMN_W-1:0] final_column,
+    input logic signed [pmd_pkg::QR_WORK_W-1:0] final_re,
+    input logic signed [pmd_pkg::QR_WORK_W-1:0] final_im,
 
     input logic                serve_valid,
     input logic [  SLOT_W-1:0] serve_slot,
@@ -46,6 +48,9 @@ module pmd_qrd_step_checker #(
 );
 
   localparam int unsigned TAIL_COUNT_W = $clog2(TAIL_DEPTH + 2);
+  localparam int unsigned WORK_W = pmd_pkg::QR_WORK_W;
+  localparam logic signed [WORK_W-1:0] ROUND_LIMIT =
+      WORK_W'((1 << (WORK_W - 1)) - (1 << (pmd_pkg::QR_WORK_FRAC - 1)));
 
   logic [TAIL_COUNT_W-1:0] tail_count;
   logic [      SLOT_W-1:0] norm_writer    [RING_DEPTH];
@@ -164,6 +169,11 @@ module pmd_qrd_step_checker #(
         );
     end
   end
+
+  // Rounding a finished entry to the output word never wraps
+  a_output_range :
+  assert property (final_valid |-> final_re < ROUND_LIMIT && final_im < ROUND_LIMIT)
+  else $error("step %0d: entry (%0d, %0d) too large for the output word", STEP, final_re, final_im);
 
   c_tail_full :
   cover property (32'(tail_count) == TAIL_DEPTH - 1);

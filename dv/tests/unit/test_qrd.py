@@ -19,8 +19,11 @@ BUILDS = {
     "cpe": {"nr": 8, "nt_max": 8, "period": 192},
 }
 QR_W = 18
+QR_WORK_W = 21
+CORDIC_W = 25
 SIGMA_E_W = QR_W - 1
-CTX_W = 3
+CTX_W = 5
+RANK_THRESHOLD = 64
 JOB_ID_W = 8
 GROUP_IDX_W = 16
 FAULT_RANK_DEFICIENT = 7
@@ -89,14 +92,20 @@ def sigma_code(rng, amplitude, layers, snr_db=None):
 
 def make_group(rng, build, h_re, h_im, sigma, modulation=None, name=""):
     """Normalize raw H and sigma as ingest does, then take the model's QRD."""
-    layers = h_re.shape[1]
     modulation = int(rng.integers(0, 3)) if modulation is None else modulation
     norm = fixed.normalize(h_re, h_im, sigma, modulation)
+    return direct_group(rng, build, norm["hc_re"], norm["hc_im"], norm["sigma_e"], modulation, name)
+
+
+def direct_group(rng, build, hc_re, hc_im, sigma_e, modulation=None, name=""):
+    """Group of the given Hc and sigma_e with random side fields and the model's QRD."""
+    layers = hc_re.shape[1]
+    modulation = int(rng.integers(0, 3)) if modulation is None else modulation
     group = Group(
         layers=layers,
-        hc_re=norm["hc_re"],
-        hc_im=norm["hc_im"],
-        sigma_e=int(norm["sigma_e"]),
+        hc_re=np.asarray(hc_re, dtype=np.int64),
+        hc_im=np.asarray(hc_im, dtype=np.int64),
+        sigma_e=int(sigma_e),
         modulation=modulation,
         junk_re=rng.integers(-(1 << 13), 1 << 13, size=(build["nr"], build["nt_max"] - layers)),
         junk_im=rng.integers(-(1 << 13), 1 << 13, size=(build["nr"], build["nt_max"] - layers)),
@@ -456,6 +465,41 @@ async def zero_energy_layer(dut):
 
 
 @cocotb.test()
+async def rank_threshold_boundary(dut):
+    bench, build, rng = await start(dut)
+    groups = []
+    for layers in range(2, build["nt_max"] + 1):
+        for weak in range(RANK_THRESHOLD - 4, RANK_THRESHOLD + 4):
+            # One weak layer of magnitude near the threshold beside full-scale layers
+            hc_re = rng.integers(-(1 << 13), 1 << 13, size=(build["nr"], layers))
+            hc_im = rng.integers(-(1 << 13), 1 << 13, size=(build["nr"], layers))
+            silent = int(rng.integers(0, layers))
+            hc_re[:, silent] = 0
+            hc_im[:, silent] = 0
+            hc_re[int(rng.integers(0, build["nr"])), silent] = weak
+            sigma_e = int(rng.integers(0, 3))
+            groups.append(direct_group(rng, build, hc_re, hc_im, sigma_e, name=f"weak layer {weak}"))
+    dut._log.info("offering %d groups with an R diagonal near %d", len(groups), RANK_THRESHOLD)
+    await bench.run(groups)
+    bench.check()
+    bench.check_faults()
+
+    # The flag follows the rounded diagonal, and both sides of the threshold are seen
+    smallest = []
+    for (_, group), result in zip(bench.accepted, bench.outputs):
+        diagonal = np.diagonal(result["r_re"])[: group.layers]
+        assert result["rank_deficient"] == int(diagonal.min() < RANK_THRESHOLD), f"{group.name}: flag"
+        smallest.append(int(diagonal.min()))
+    below = sum(value < RANK_THRESHOLD for value in smallest)
+    dut._log.info(
+        "%d groups bit-exact, smallest diagonals %d to %d, %d of them below %d",
+        bench.checked, min(smallest), max(smallest), below, RANK_THRESHOLD,
+    )  # fmt: skip
+    assert 0 < below < len(groups), "the cases do not straddle the threshold"
+    assert RANK_THRESHOLD - 1 in smallest and RANK_THRESHOLD in smallest
+
+
+@cocotb.test()
 async def back_to_back_interval(dut):
     bench, build, rng = await start(dut)
     count = 24 if build["nt_max"] == 4 else 12
@@ -624,9 +668,23 @@ async def checker_flags_lane_overflow(dut):
     await _wait_for(dut, lane.stage_valid[0])
 
     # Put both lane values at the top of the word, so the next sum wraps
-    top = (1 << 20) - 1
+    top = (1 << (CORDIC_W - 1)) - 1
     lane.stage_x[0].value = Deposit(top)
     lane.stage_y[0].value = Deposit(top)
+    for _ in range(4):
+        await FallingEdge(dut.clk)
+
+
+@cocotb.test()
+async def checker_flags_output_range(dut):
+    bench, build, rng = await start(dut)
+    await _offer_one(bench, rng, build)
+    step = dut.u_qrd.g_step[0].u_step
+    level = step.g_level[(build["nr"] - 1).bit_length() + 1].u_level
+    await _wait_for(dut, level.out_valid)
+
+    # Give a finished entry the largest working value, which rounds beyond the output word
+    level.first_x.value = Deposit((1 << (QR_WORK_W - 1)) - 1)
     for _ in range(4):
         await FallingEdge(dut.clk)
 
@@ -638,6 +696,7 @@ CHECKER_CASES = [
     ("checker_flags_early_group", "u_step_checker.a_start_spacing"),
     ("checker_flags_wrong_column_owner", "a_buffer_owner"),
     ("checker_flags_lane_overflow", "u_cordic_checker.g_iteration[0].a_lane_range"),
+    ("checker_flags_output_range", "u_step_checker.a_output_range"),
 ]
 POSITIVE_CASES = [
     "random_channels",
@@ -645,6 +704,7 @@ POSITIVE_CASES = [
     "singular_rescued_by_sigma",
     "singular_sigma_zero",
     "zero_energy_layer",
+    "rank_threshold_boundary",
     "back_to_back_interval",
     "random_handshakes",
     "reset_in_traffic",
