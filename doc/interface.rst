@@ -251,7 +251,7 @@ Completion codes: 0 OK (every group OK), 1 DESC_ERROR (placeholder), 2 GROUP_ERR
 least one group MALFORMED), 3 ABORTED, 4 BUS_ERROR (CPE). When several apply, the first in
 the order DESC_ERROR, ABORTED (the job was aborted or a group was ABORTED), BUS_ERROR,
 GROUP_ERROR is reported. The record also counts the job's groups whose status was not OK,
-saturating at 65535. Records are pushed at most one per cycle, and a record is pushed
+saturating at 65535, which is zero for a placeholder. Records are pushed at most one per cycle, and a record is pushed
 within five cycles of becoming eligible.
 
 Matching packets to jobs
@@ -296,9 +296,10 @@ Every fault is captured when it is detected: the fault capture register holds th
 fault's code, job ID and group index until firmware clears it, the counter of the fault's
 code counts every occurrence, and the FAULT interrupt cause is set. Capture happens within
 2,000 cycles of the block accepting the faulty descriptor or input beat, provided that the
-LLR stream is not held off for longer than that. A group raises INPUT_SAT at most once
-from ingest and once from the RE issue, and a MALFORMED group raises only its packet
-fault.
+LLR stream is not held off for longer than that. A group raises INPUT_SAT and ZERO_LAYER
+at most once each from ingest, and INPUT_SAT once more from the RE issue, and a MALFORMED
+group raises only its packet fault. Faults that belong to no group (DESC_FIELD,
+DESC_DUP_ID and ABORTED) are captured with group index 0.
 
 ====== ================ ================================ ====================================
 Code   Name             Detected                         Outcome
@@ -339,7 +340,10 @@ cycle in which the write completes. The result is reported in ABORT_STATUS:
 * An ID in no slot, or a job whose last status beat has left, is reported not found and
   nothing changes.
 
-An abort written in the same cycle as the job's last status beat handshake is too late. An
+An abort written in the same cycle as the job's last status beat handshake is too late. A
+beat already offered on the LLR stream is sent unchanged, so an abort written while the
+job's last status beat is offered is too late as well. An ABORTED status beat carries zero
+flags, exponent and counts, as a MALFORMED one does. An
 abort of a job that is already aborted, or of an ID held only by placeholders, is not
 found. An abort that takes effect completes the job ABORTED even when its last group was
 OK, and it wins over a job start in the same cycle.
