@@ -62,12 +62,14 @@ def run_one(row):
                              row["test"]], cwd=tree, env=env, capture_output=True, text=True)
     log = result.stdout + result.stderr
     (WORK / f"{row['id']}.log").write_text(log)
+    # A failing cocotb test, an assertion or the cycle watchdog kills; a build error does not
+    ran = "cocotb tests failed" in log or "stopped:" in log or "stopped early" in log
     if result.returncode == 0:
         outcome = "survived"
-    elif "%Error" in log or "Verilator build failed" in log or "Error: " in log and "make" in log:
-        outcome = "no build"
-    else:
+    elif ran:
         outcome = "killed"
+    else:
+        outcome = "no build"
     shutil.rmtree(tree, ignore_errors=True)
     return row, outcome, log
 
