@@ -138,9 +138,12 @@ elab:
 	fi
 	echo "elab: PASS"
 
+# Test files run side by side; the tests of one file share its Verilator build
+TEST_JOBS ?= 4
+
 test:
 	@$(shell_helpers)
-	run $(PYTHON) -m pytest
+	run $(PYTHON) -m pytest -n $(TEST_JOBS) --dist loadfile
 
 # Rerun the tests with coverage, then merge and annotate. Line and branch
 # totals count rtl/ only; cover points come from the checkers.
@@ -153,7 +156,7 @@ coverage:
 	mkdir -p $(BUILD_DIR)/coverage
 	status=0
 	export PMD_COVERAGE=1
-	run $(PYTHON) -m pytest || status=$$?
+	run $(PYTHON) -m pytest -n $(TEST_JOBS) --dist loadfile || status=$$?
 	shopt -s nullglob
 	data=($(BUILD_DIR)/sim/*/coverage.dat)
 	if (( $${#data[@]} == 0 )); then

@@ -491,6 +491,7 @@ module pmd_ingest #(
 
   // Abort is not acted on by ingest in this build, and rob_free belongs to the RE issue
   logic unused_inputs;
-  assign unused_inputs = job.abort_valid ^ (^job.abort_slot) ^ release_bus.rob_free;
+  assign unused_inputs = job.abort_valid ^ (^job.abort_slot) ^ job.start_withdraw ^
+      release_bus.rob_free;
 
 endmodule

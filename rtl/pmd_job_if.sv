@@ -14,9 +14,12 @@ interface pmd_job_if (
   logic  [  SLOT_W-1:0] slot;
   logic                 placeholder;
 
+  // Offer withdrawn because the offered job is being aborted
+  logic                 start_withdraw;
+
   // Queued jobs behind the one at ingest that are not placeholders
   logic  [   SLOTS-1:0] pending_valid;
-  logic  [JOB_ID_W-1:0] pending_id    [SLOTS];
+  logic  [JOB_ID_W-1:0] pending_id     [SLOTS];
 
   // Input of a job finished or ended early
   logic                 done_valid;
@@ -31,6 +34,7 @@ interface pmd_job_if (
       output desc,
       output slot,
       output placeholder,
+      output start_withdraw,
       output pending_valid,
       output pending_id,
       output abort_valid,
@@ -45,6 +49,7 @@ interface pmd_job_if (
       input desc,
       input slot,
       input placeholder,
+      input start_withdraw,
       input pending_valid,
       input pending_id,
       input abort_valid,
@@ -60,6 +65,7 @@ interface pmd_job_if (
       input desc,
       input slot,
       input placeholder,
+      input start_withdraw,
       input pending_valid,
       input pending_id,
       input abort_valid,

@@ -157,6 +157,8 @@ module pmd_job_queue
   assign job.desc = desc[start_slot];
   assign job.slot = start_slot;
   assign job.placeholder = 1'b0;
+  assign job.start_withdraw = start_pending && slot_queued[start_slot] &&
+      (abort_offered || abort_match[start_slot]);
   assign start_take = job.start_valid && job.start_ready;
   assign start_skip = start_pending && slot_placeholder[start_slot];
 

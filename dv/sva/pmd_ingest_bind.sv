@@ -34,5 +34,6 @@ bind pmd_ingest pmd_ingest_checker #(
     .fault_pushes   (u_fault.pushes),
     .start_valid    (job.start_valid),
     .start_ready    (job.start_ready),
+    .start_withdraw (job.start_withdraw),
     .done_valid     (job.done_valid)
 );

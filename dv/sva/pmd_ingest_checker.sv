@@ -44,6 +44,7 @@ module pmd_ingest_checker #(
     // Job interface
     input logic start_valid,
     input logic start_ready,
+    input logic start_withdraw,
     input logic done_valid
 );
 
@@ -143,8 +144,8 @@ module pmd_ingest_checker #(
 
   // Job handshake
   a_start_valid_held :
-  assert property (start_valid && !start_ready |=> start_valid)
-  else $error("job start withdrawn");
+  assert property (start_valid && !start_ready |=> start_valid || start_withdraw)
+  else $error("job start withdrawn without an abort");
 
   c_ch_stall :
   cover property (ch_tvalid && !ch_tready);

@@ -228,6 +228,7 @@ module pmd_ingest_tb #(
     job.desc.group_count = job_group_count;
     job.slot             = job_slot;
     job.placeholder      = job_placeholder;
+    job.start_withdraw   = 1'b0;
     job.pending_valid    = job_pending_valid;
     for (int s = 0; s < SLOTS; s++) begin
       job.pending_id[s] = job_pending_id[JOB_ID_W*s+:JOB_ID_W];

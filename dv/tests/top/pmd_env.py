@@ -1,0 +1,464 @@
+"""Handset top-level testbench environment"""
+
+import logging
+import math
+
+import cocotb
+import numpy as np
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, SimTimeoutError, with_timeout
+from cocotb.utils import get_sim_time, get_time_from_sim_steps
+from cocotbext.apb import ApbBus, ApbMaster
+from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStreamSource
+
+from pmd_model import channel, constellation, fixed, txn
+from pmd_model import packets as pk
+
+PERIOD_NS = 10
+
+
+def cycle_now():
+    return int(get_sim_time("ns")) // PERIOD_NS
+
+
+def steps_to_cycles(steps):
+    return int(get_time_from_sim_steps(steps, "ns")) // PERIOD_NS
+
+
+def pause_pattern(rng, busy):
+    """Endless pause values: True (stall) with probability busy."""
+    while True:
+        yield rng.random() < busy
+
+
+# Stimulus
+
+
+def draw_job(rng, descriptor, snr_db=20.0, correlation="uncorrelated", amplitude=None):
+    """Fill descriptor.sigma and return one (h_re, h_im, y_re, y_im) per group.
+
+    H is a Kronecker channel with unit-power entries and x unit-energy symbols,
+    both scaled by amplitude and rounded to 16-bit samples.
+    """
+    layers, res, bits = descriptor.layers, descriptor.res, descriptor.bits
+    groups = descriptor.group_count
+    if amplitude is None:
+        amplitude = 2.0 ** rng.uniform(8.0, 11.0) / math.sqrt(layers)
+    sigma2 = float(channel.noise_variance(snr_db))
+    matrix = channel.draw_channels(rng, groups, pk.NR, layers, correlation)
+    data = rng.integers(0, 2, size=(groups, res, layers, bits))
+    symbols = constellation.bits_to_symbols(data, bits, unit=True)
+    received = np.einsum("grt,gnt->gnr", matrix, symbols)
+    received = received + channel.draw_noise(rng, received.shape, sigma2)
+    descriptor.sigma = min(int(round(math.sqrt(sigma2) * amplitude * 16)), (1 << 20) - 1)
+    return [
+        (
+            quantize(matrix[g].real * amplitude),
+            quantize(matrix[g].imag * amplitude),
+            quantize(received[g].real * amplitude),
+            quantize(received[g].imag * amplitude),
+        )
+        for g in range(groups)
+    ]
+
+
+def quantize(values):
+    return np.clip(np.round(values), -32768, 32767).astype(np.int64)
+
+
+def random_labels(rng, bits):
+    """A random axis-label permutation and bit map for one modulation."""
+    levels = 1 << (bits // 2)
+    axis_label = rng.permutation(levels)
+    entries = [axis << 2 | index for axis in (0, 1) for index in range(bits // 2)]
+    bit_map = rng.permutation(entries)
+    return axis_label, bit_map
+
+
+# Environment
+
+
+class TopEnv:
+    def __init__(self, dut, seed, input_busy=0.0, output_busy=0.0):
+        self.dut = dut
+        self.seed = seed
+        self.rng = np.random.default_rng(seed)
+        self.log = logging.getLogger("cocotb.top")
+        self.model = txn.Model()
+        self.input_busy = input_busy
+        self.output_busy = output_busy
+
+        # Drive the inputs to idle before the clock starts
+        dut.rst_n.value = 0
+        for name in ("ch", "re"):
+            getattr(dut, f"{name}_tvalid").value = 0
+            getattr(dut, f"{name}_tlast").value = 0
+            getattr(dut, f"{name}_tdata").value = 0
+        dut.llr_tready.value = 0
+        Clock(dut.clk, PERIOD_NS, unit="ns").start(start_high=False)
+
+        # Attach the bus models quietly
+        for name in ("ch", "re", "llr"):
+            logging.getLogger(f"cocotb.{dut._name}.{name}").setLevel(logging.WARNING)
+        self.apb = ApbMaster(ApbBus.from_entity(dut), dut.clk)
+        self.apb.return_int = True
+        self.sources = {
+            name: AxiStreamSource(
+                AxiStreamBus.from_prefix(dut, name), dut.clk, dut.rst_n, reset_active_level=False, byte_size=64
+            )
+            for name in ("ch", "re")
+        }
+        self.sink = AxiStreamSink(
+            AxiStreamBus.from_prefix(dut, "llr"), dut.clk, dut.rst_n, reset_active_level=False, byte_size=64
+        )
+        for logger in (self.apb.log, self.sink.log, *[source.log for source in self.sources.values()]):
+            logger.setLevel(logging.WARNING)
+        self.set_pauses(input_busy, output_busy)
+
+        # Start the scoreboard
+        self.received = []
+        self.compared = 0
+        self.errors = []
+        self.frame_times = []
+        self.next_id = 1
+        self.abort_cycle = 0
+        cocotb.start_soon(self._collect())
+        cocotb.start_soon(self._check_llr_protocol())
+
+    # Clock and reset
+
+    def set_pauses(self, input_busy=None, output_busy=None):
+        if input_busy is not None:
+            self.input_busy = input_busy
+            for index, source in enumerate(self.sources.values()):
+                generator = pause_pattern(np.random.default_rng(self.seed + 11 + index), input_busy)
+                source.set_pause_generator(generator if input_busy else None)
+                source.pause = False
+        if output_busy is not None:
+            self.output_busy = output_busy
+            generator = pause_pattern(np.random.default_rng(self.seed + 7), output_busy)
+            self.sink.set_pause_generator(generator if output_busy else None)
+            self.sink.pause = False
+
+    async def cycles(self, count):
+        for _ in range(count):
+            await RisingEdge(self.dut.clk)
+
+    async def reset(self, cycles=4):
+        """Hold rst_n low, flush the stimulus and expectations, and release it."""
+        await FallingEdge(self.dut.clk)
+        self.dut.rst_n.value = 0
+        for source in self.sources.values():
+            source.clear()
+        await self.cycles(cycles)
+        await FallingEdge(self.dut.clk)
+        self.dut.rst_n.value = 1
+        self.model.reset()
+        self.received = []
+        self.compared = 0
+        self.frame_times = []
+
+    async def run(self, body, cycles):
+        """Await body under a cycle watchdog; running past it fails the test."""
+        try:
+            return await with_timeout(body, cycles * PERIOD_NS, "ns")
+        except SimTimeoutError:
+            raise AssertionError(
+                f"watchdog: no finish within {cycles} cycles; {len(self.received)} frames received, "
+                f"{len(self.model.frames)} predicted, jobs not finished: "
+                f"{[job.job_id for job in self.model.unfinished_jobs()]}, first errors: {self.errors[:3]}"
+            ) from None
+
+    # Registers
+
+    async def write(self, address, value, error=False):
+        await self.apb.write(address, value & 0xFFFFFFFF, error_expected=error)
+
+    async def read(self, address, error=False):
+        return int(await self.apb.read(address, error_expected=error))
+
+    async def load_tables(self, banks=(0, 1), labels=None, thresholds=None):
+        """Write both tables of every bank and modulation. labels maps (bank, modulation)."""
+        labels = labels or {}
+        thresholds = thresholds or {}
+        for bank in banks:
+            for modulation in range(3):
+                axis_label, bit_map = labels.get((bank, modulation), fixed.default_labels(modulation))
+                axis_word, map_word = pk.label_words(axis_label, bit_map)
+                await self.write(pk.label_address(bank, modulation), axis_word)
+                await self.write(pk.label_address(bank, modulation) + 4, map_word)
+                self.model.write_labels(bank, modulation, axis_word, map_word)
+                row = thresholds.get((bank, modulation), [255] * 8)
+                for index, word in enumerate(pk.threshold_words(row)):
+                    await self.write(pk.threshold_address(bank, modulation) + 4 * index, word)
+                self.model.write_threshold(bank, modulation, row)
+
+    async def submit(self, descriptor):
+        """Stage words 0 to 3, submit, and check PSLVERR against the model."""
+        image = descriptor.words()
+        for index in range(4):
+            await self.write(pk.JOB_WORD + 4 * index, image[index])
+        refused = self.model.submit(image)
+        await self.write(pk.JOB_SUBMIT, 1, error=refused)
+        return refused
+
+    async def abort(self, job_id, started=False):
+        expected = self.model.abort_started(job_id) if started else self.model.abort(job_id)
+        for frame in self.model.frames[: self.compared]:
+            frame["settled"] = True
+        self.log.info("ABORT of job %d, expecting FOUND %d", job_id, expected["found"])
+        await self.write(pk.ABORT, job_id)
+        self.abort_cycle = cycle_now() + 1
+        status = pk.parse_abort_status(await self.read(pk.ABORT_STATUS))
+        assert status == expected, f"ABORT_STATUS {status}, expected {expected}"
+        return status
+
+    async def pop_available(self):
+        """Pop the records the block holds now and compare them with the model's, in order."""
+        expected = self.model.pending_records()
+        level = await self.read(pk.COMPLETION_LEVEL) & 7
+        assert level <= len(expected), f"COMPLETION_LEVEL {level}, only {len(expected)} records predicted"
+        for want in expected[:level]:
+            record = await self.read(pk.COMPLETION)
+            self.model.pop()
+            assert record == want, f"completion {pk.parse_completion(record)}, expected {pk.parse_completion(want)}"
+        return level
+
+    async def pop_all(self):
+        """Pop every record the model has pushed; the FIFO must then read empty."""
+        expected = len(self.model.pending_records())
+        level = await self.read(pk.COMPLETION_LEVEL) & 7
+        assert level == expected, f"COMPLETION_LEVEL {level}, expected {expected}"
+        await self.pop_available()
+        empty = await self.read(pk.COMPLETION)
+        assert empty == 0, f"COMPLETION read {empty:#x} from an empty FIFO"
+
+    async def wait_records(self, count, poll=8):
+        """Poll COMPLETION_LEVEL until it reaches count."""
+        while await self.read(pk.COMPLETION_LEVEL) & 7 < count:
+            await self.cycles(poll)
+
+    async def free_slot(self, poll=16):
+        """Pop records until a slot is free for the next submit."""
+        while self.model.slots_in_use() >= pk.SLOTS:
+            if not await self.pop_available():
+                await self.cycles(poll)
+
+    # Streams
+
+    def send(self, stream, words):
+        self.sources[stream].send_nowait(AxiStreamFrame(list(words)))
+        self.model.send(stream, words)
+
+    def send_group(self, job_id, group_index, group):
+        h_re, h_im, y_re, y_im = group
+        self.send("ch", pk.channel_packet(job_id, group_index, h_re, h_im))
+        self.send("re", pk.re_packet(job_id, group_index, y_re, y_im))
+
+    def send_job(self, descriptor, groups):
+        for index, group in enumerate(groups):
+            self.send_group(descriptor.job_id, index, group)
+
+    async def start_job(self, descriptor, snr_db=20.0, correlation="uncorrelated", amplitude=None):
+        groups = draw_job(self.rng, descriptor, snr_db, correlation, amplitude)
+        await self.submit(descriptor)
+        self.send_job(descriptor, groups)
+        return groups
+
+    def job_id(self):
+        """A fresh job ID, skipping 99, which the tests keep for stray packets."""
+        while True:
+            value = self.next_id
+            self.next_id = self.next_id % 250 + 1
+            if value != 99:
+                return value
+
+    # Scoreboard
+
+    async def _check_llr_protocol(self):
+        # A beat offered and not taken must stay, unchanged, until it is taken
+        dut = self.dut
+        held = None
+        while True:
+            await RisingEdge(dut.clk)
+            if not int(dut.rst_n.value):
+                held = None
+                continue
+            valid = int(dut.llr_tvalid.value)
+            beat = (int(dut.llr_tdata.value), int(dut.llr_tuser.value), int(dut.llr_tlast.value)) if valid else None
+            if held is not None and beat != held:
+                self.errors.append(f"cycle {cycle_now()}: LLR beat {held} withdrawn or changed before its handshake")
+            held = beat if valid and not int(dut.llr_tready.value) else None
+
+    async def _collect(self):
+        while True:
+            frame = await self.sink.recv(compact=False)
+            self.received.append(frame)
+            self.frame_times.append(tuple(steps_to_cycles(time) for time in (frame.sim_time_start, frame.sim_time_end)))
+            self._compare()
+
+    def _compare(self):
+        while self.compared < len(self.received) and self.compared < len(self.model.frames):
+            index = self.compared
+            frame, expected = self.received[index], self.model.frames[index]
+            if not expected.get("settled", True):
+                return
+            self.compared += 1
+            seen = list(zip(frame.tdata, frame.tuser, [0] * (len(frame.tdata) - 1) + [1]))
+            where = f"frame {index} (job {expected['job_id']}, group {expected['group_index']})"
+            clip = expected["clip"]
+            llrs = pk.beats_to_llrs([beat for beat, user, _ in seen if not user])
+            if any(abs(value) > clip for value in llrs):
+                self.errors.append(f"{where}: LLR outside +-{clip}: {max(llrs, key=abs)}")
+            if seen == expected["beats"]:
+                continue
+            self.errors.append(where + ": " + describe_mismatch(seen, expected["beats"]))
+            self.log.error("%s", self.errors[-1])
+
+    def unsettled_frames(self, job_id):
+        """Beats and end cycles of the received frames not yet compared whose status beat
+        names job_id."""
+        frames, ends = [], []
+        for index in range(self.compared, len(self.received)):
+            frame = self.received[index]
+            if pk.parse_status(frame.tdata[-1]).job_id != job_id:
+                continue
+            frames.append(list(zip(frame.tdata, frame.tuser, [0] * (len(frame.tdata) - 1) + [1])))
+            ends.append(self.frame_times[index][1])
+        return frames, ends
+
+    async def wait_frames(self, count=None):
+        """Wait until the model's frames (or count of them) have arrived."""
+        while True:
+            self._compare()
+            target = len(self.model.frames) if count is None else count
+            if len(self.received) >= target and self.compared >= target:
+                return
+            await RisingEdge(self.dut.clk)
+
+    async def drain(self, settle=16):
+        """Wait for every predicted frame and record, then pop and compare the records."""
+        assert not self.model.unfinished_jobs(), (
+            f"jobs {[job.job_id for job in self.model.unfinished_jobs()]} cannot finish with the packets sent"
+        )
+        await self.wait_frames()
+        await self.cycles(settle)
+        extra = [pk.parse_status(frame.tdata[-1]) for frame in self.received[len(self.model.frames) :]]
+        if extra:
+            for frame in self.received:
+                self.log.info("received %d beats, %s", len(frame.tdata), pk.parse_status(frame.tdata[-1]))
+        assert len(self.received) == len(self.model.frames), (
+            f"{len(self.received)} frames received, {len(self.model.frames)} predicted; extra status beats {extra}"
+        )
+        await self.pop_all()
+        self.check_scoreboard()
+
+    def check_scoreboard(self):
+        self._compare()
+        assert not self.errors, f"{len(self.errors)} frames differ; first: {self.errors[0]}"
+
+    async def check_registers(self, exact_first=None):
+        """Fault capture, fault counters, statistics and slot count against the model."""
+        capture = pk.parse_fault_capture(await self.read(pk.FAULT_CAPTURE))
+        certain = [code for code in range(1, pk.FAULT_CODES) if self.model.count_range(code)[0] > 0]
+        keys = self.model.fault_keys()
+        if exact_first is not None:
+            assert capture.valid and capture.key() == exact_first, f"FAULT_CAPTURE {capture}, expected {exact_first}"
+        elif certain:
+            assert capture.valid, f"FAULT_CAPTURE not valid, faults expected: {sorted(keys)}"
+        if capture.valid:
+            assert capture.key() in keys, f"FAULT_CAPTURE {capture}, not among {sorted(keys)}"
+        else:
+            assert capture.key() == (0, 0, 0), f"FAULT_CAPTURE {capture} with VALID clear"
+        for code in range(pk.FAULT_CODES):
+            count = await self.read(pk.fault_count_address(code)) & 0xFFFF
+            low, high = self.model.count_range(code)
+            name = pk.FAULT_NAMES.get(code, str(code))
+            assert low <= count <= high, f"FAULT_COUNT {name} is {count}, expected {low} to {high}"
+        stats = self.model.stats
+        lmmse = await self.read(pk.STAT_GROUPS_LMMSE)
+        kbest = await self.read(pk.STAT_GROUPS_KBEST)
+        res = await self.read(pk.STAT_RES)
+        jobs = await self.read(pk.STAT_JOBS)
+        assert lmmse == stats["lmmse"], f"STAT_GROUPS_LMMSE {lmmse}, expected {stats['lmmse']}"
+        assert kbest == stats["kbest"], f"STAT_GROUPS_KBEST {kbest}, expected {stats['kbest']}"
+        assert res == stats["res_all"], f"STAT_RES {res}, expected {stats['res_all']}"
+        assert jobs == stats["jobs"], f"STAT_JOBS {jobs}, expected {stats['jobs']}"
+        in_use = (await self.read(pk.STATUS) >> 4) & 7
+        assert in_use == self.model.slots_in_use(), f"{in_use} slots in use, expected {self.model.slots_in_use()}"
+        self.log.info(
+            "registers match: capture %s, %d frames, %d records, %d LMMSE groups",
+            capture,
+            len(self.received),
+            stats["jobs"],
+            lmmse,
+        )
+
+    async def clear_faults(self):
+        """Clear the capture register, every counter and the FAULT interrupt cause."""
+        await self.write(pk.FAULT_CAPTURE, 1)
+        for code in range(pk.FAULT_CODES):
+            await self.write(pk.fault_count_address(code), 0)
+        await self.write(pk.IRQ_CLEAR, pk.IRQ_FAULT)
+        self.model.clear_faults()
+
+    def watch_inputs(self):
+        """Record (cycle, header word) of every packet's first beat as it is taken, and
+        count the packets taken whole."""
+        self.headers = {"ch": [], "re": []}
+        self.packets_in = {"ch": 0, "re": 0}
+        cocotb.start_soon(self._watch_inputs())
+
+    async def _watch_inputs(self):
+        dut = self.dut
+        first = {"ch": True, "re": True}
+        while True:
+            await RisingEdge(dut.clk)
+            if not int(dut.rst_n.value):
+                first = {"ch": True, "re": True}
+                continue
+            for name in ("ch", "re"):
+                if int(getattr(dut, f"{name}_tvalid").value) and int(getattr(dut, f"{name}_tready").value):
+                    if first[name]:
+                        self.headers[name].append((cycle_now(), int(getattr(dut, f"{name}_tdata").value)))
+                    first[name] = bool(int(getattr(dut, f"{name}_tlast").value))
+                    self.packets_in[name] += first[name]
+
+    def header_cycle(self, stream, job_id, group_index):
+        for cycle, word in self.headers[stream]:
+            header = pk.parse_header(word)
+            if (header.job_id, header.group_index) == (job_id, group_index):
+                return cycle
+        return None
+
+    async def wait_signal(self, signal, value=1, limit=10000):
+        """Cycles until signal reads value after a rising edge, or None past limit."""
+        for count in range(limit):
+            await RisingEdge(self.dut.clk)
+            await ReadOnly()
+            if int(signal.value) == value:
+                return count + 1
+        return None
+
+
+def describe_mismatch(seen, expected):
+    if len(seen) != len(expected):
+        text = f"{len(seen)} beats, expected {len(expected)}"
+        if seen and expected:
+            text += f"; status seen {pk.parse_status(seen[-1][0])}, expected {pk.parse_status(expected[-1][0])}"
+        return text
+    for index, (got, want) in enumerate(zip(seen, expected)):
+        if got == want:
+            continue
+        if want[1]:
+            return f"status {pk.parse_status(got[0])}, expected {pk.parse_status(want[0])}"
+        got_llr, want_llr = pk.beats_to_llrs([got[0]]), pk.beats_to_llrs([want[0]])
+        lane = next((lane for lane in range(pk.LLRS_PER_BEAT) if got_llr[lane] != want_llr[lane]), 0)
+        seen_all = pk.beats_to_llrs([beat for beat, user, _ in seen if not user])
+        want_all = pk.beats_to_llrs([beat for beat, user, _ in expected if not user])
+        wrong = sum(a != b for a, b in zip(seen_all, want_all))
+        return (
+            f"beat {index} LLR {index * pk.LLRS_PER_BEAT + lane}: {got_llr}, expected {want_llr} "
+            f"(tuser {got[1]}, expected {want[1]}); {wrong} LLRs differ in the group"
+        )
+    return "equal"

@@ -1,0 +1,1138 @@
+"""Handset top-level tests"""
+
+import os
+from pathlib import Path
+
+import cocotb
+import numpy as np
+import pytest
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+from cocotbext.axi import AxiStreamFrame
+
+import pmd_sim
+from pmd_env import TopEnv, cycle_now, draw_job, random_labels
+from pmd_model import fixed
+from pmd_model import packets as pk
+
+REPO_ROOT = Path(__file__).resolve().parents[3]
+
+# PMD_SOAK sets the job count of each random test and lengthens the throughput jobs
+SOAK_JOBS = int(os.environ.get("PMD_SOAK", "0"))
+RANDOM_JOBS = SOAK_JOBS or 8
+THROUGHPUT_GROUPS = 64 if SOAK_JOBS else 40
+TARGET_CYCLES_PER_RE = 4.0
+FAULT_BOUND = 2000
+FORCE_LMMSE = fixed.DET_LMMSE
+FORCE_KBEST = fixed.DET_KBEST
+AUTO = fixed.DET_AUTO
+
+
+def seed_of(dut):
+    return cocotb.RANDOM_SEED & 0x7FFFFFFF
+
+
+async def start(dut, input_busy=0.0, output_busy=0.0, labels=None, thresholds=None):
+    env = TopEnv(dut, seed_of(dut), input_busy, output_busy)
+    await env.reset()
+    await env.load_tables(labels=labels, thresholds=thresholds)
+    return env
+
+
+def descriptor(env, **fields):
+    values = {"job_id": env.job_id(), "layers": 4, "modulation": 1, "det_mode": FORCE_LMMSE, "group_count": 2}
+    values.update(fields)
+    return pk.Descriptor(**values)
+
+
+def model_flags(env, job_id):
+    return [frame["group"].status.flag_names() for frame in env.model.frames if frame["job_id"] == job_id]
+
+
+# Random jobs
+
+
+async def random_jobs(dut, modulation):
+    rng = np.random.default_rng(seed_of(dut) + modulation)
+    bits = fixed.BITS[modulation]
+    labels = {(1, code): random_labels(rng, fixed.BITS[code]) for code in range(3)}
+    thresholds = {(1, code): [int(value) for value in rng.integers(0, 40, 8)] for code in range(3)}
+    env = await start(dut, input_busy=0.3, output_busy=0.3, labels=labels, thresholds=thresholds)
+    res_total = 0
+
+    async def body():
+        nonlocal res_total
+        for number in range(RANDOM_JOBS):
+            await env.free_slot()
+            job = descriptor(
+                env,
+                layers=int(rng.integers(1, 5)),
+                modulation=modulation,
+                k=int(rng.choice([1, 2, 4, 8, 16, rng.integers(1, 17)])),
+                det_mode=int(rng.choice([FORCE_LMMSE, AUTO, FORCE_KBEST])),
+                bank=int(rng.integers(0, 2)),
+                gain=int(rng.choice([256, rng.integers(32, 4096)])),
+                clip=int(rng.choice([127, 31, rng.integers(1, 128)])),
+                group_rbs=int(rng.integers(1, 5)),
+                group_count=int(rng.integers(1, 5)),
+            )
+            snr = float(rng.choice([0.0, 10.0, 20.0, 30.0]))
+            correlation = str(rng.choice(["uncorrelated", "moderate", "high"]))
+            await env.start_job(job, snr_db=snr, correlation=correlation)
+            res_total += job.res * job.group_count
+            kinds = "".join("K" if frame["group"].kbest else "L" for frame in env.model.frames[-job.group_count :])
+            dut._log.info(
+                "job %d: id %d, %d layers, %d bits, %d x %d REs, %s at %.0f dB, mode %d, K %d, bank %d, "
+                "gain %d, clip %d, detectors %s",
+                number, job.job_id, job.layers, bits, job.group_count, job.res, correlation, snr,
+                job.det_mode, job.k, job.bank, job.gain, job.clip, kinds,
+            )  # fmt: skip
+        await env.drain()
+        await env.check_registers()
+
+    await env.run(body(), 20000 + 16000 * RANDOM_JOBS)
+    stats = env.model.stats
+    dut._log.info(
+        "%d jobs, %d REs, %d frames bit-exact, %d LMMSE and %d K-best groups",
+        RANDOM_JOBS, res_total, len(env.received), stats["lmmse"], stats["kbest"],
+    )  # fmt: skip
+
+
+@cocotb.test()
+async def random_qpsk(dut):
+    await random_jobs(dut, 0)
+
+
+@cocotb.test()
+async def random_16qam(dut):
+    await random_jobs(dut, 1)
+
+
+@cocotb.test()
+async def random_64qam(dut):
+    await random_jobs(dut, 2)
+
+
+# Robustness of single groups
+
+
+async def run_corner(dut, jobs, expect_flag=None, input_busy=0.2, output_busy=0.2):
+    """Run (descriptor fields, group maker) jobs, then a clean job; all bit-exact."""
+    env = await start(dut, input_busy, output_busy)
+
+    async def body():
+        for fields, make in jobs:
+            job = descriptor(env, **fields)
+            groups = draw_job(env.rng, job, snr_db=20.0)
+            groups = make(env.rng, job, groups) if make else groups
+            await env.submit(job)
+            env.send_job(job, groups)
+            flags = model_flags(env, job.job_id)
+            dut._log.info("job %d sent, model flags %s", job.job_id, flags)
+            await env.free_slot()
+        if expect_flag:
+            flags = [frame["group"].status.flag_names() for frame in env.model.frames]
+            assert any(expect_flag in group for group in flags), f"stimulus misses {expect_flag}: {flags}"
+        clean = descriptor(env, modulation=2, group_count=2)
+        await env.start_job(clean)
+        await env.drain()
+        await env.check_registers()
+        dut._log.info("%d frames bit-exact, clean job %d unaffected", len(env.received), clean.job_id)
+
+    await env.run(body(), 60000)
+    return env
+
+
+def singular(rng, job, groups):
+    out = []
+    for h_re, h_im, y_re, y_im in groups:
+        h_re, h_im = h_re.copy(), h_im.copy()
+        h_re[:, 1], h_im[:, 1] = h_re[:, 0], h_im[:, 0]
+        if job.layers > 3:
+            h_re[:, 3], h_im[:, 3] = -h_im[:, 2], h_re[:, 2]
+        out.append((h_re, h_im, y_re, y_im))
+    return out
+
+
+def with_sigma(sigma):
+    def make(rng, job, groups):
+        job.sigma = sigma
+        return groups
+
+    return make
+
+
+def tiny_sigma(rng, job, groups):
+    # Pick the smallest sigma whose scaled value is non-zero in every group, so that
+    # the extension is present but far below the rank threshold
+    for sigma in range(1, 1 << 12):
+        scaled = [fixed.normalize(h_re, h_im, sigma, job.modulation)["sigma_e"] for h_re, h_im, _, _ in groups]
+        if min(scaled) >= 4:
+            job.sigma = sigma
+            return groups
+    raise AssertionError("no sigma gives a non-zero sigma_e")
+
+
+def then(*makers):
+    def make(rng, job, groups):
+        for maker in makers:
+            groups = maker(rng, job, groups)
+        return groups
+
+    return make
+
+
+@cocotb.test()
+async def singular_channel(dut):
+    # The first job is rescued by sigma alone; the second has sigma too small for the rank threshold
+    await run_corner(
+        dut,
+        [
+            ({"layers": 4, "modulation": 1}, singular),
+            ({"layers": 2, "modulation": 2}, then(singular, tiny_sigma)),
+        ],
+        expect_flag="RANK_DEFICIENT",
+    )
+
+
+@cocotb.test()
+async def sigma_zero(dut):
+    await run_corner(
+        dut,
+        [
+            ({"layers": 4, "modulation": 1}, with_sigma(0)),
+            ({"layers": 2, "modulation": 0}, then(singular, with_sigma(0))),
+        ],
+        expect_flag="SIGMA_ZERO",
+    )
+
+
+def zero_layer(rng, job, groups):
+    out = []
+    for h_re, h_im, y_re, y_im in groups:
+        h_re, h_im = h_re.copy(), h_im.copy()
+        h_re[:, job.layers - 2] = 0
+        h_im[:, job.layers - 2] = 0
+        out.append((h_re, h_im, y_re, y_im))
+    return out
+
+
+@cocotb.test()
+async def zero_energy_layer(dut):
+    env = await run_corner(
+        dut,
+        [
+            ({"layers": 4, "modulation": 2}, zero_layer),
+            ({"layers": 2, "modulation": 1}, then(zero_layer, with_sigma(0))),
+        ],
+        expect_flag="ZERO_LAYER",
+    )
+
+    # Check the rule itself on what was received, not only the model
+    for frame, received in zip(env.model.frames, env.received):
+        job = env.model.job(frame["job_id"]).descriptor
+        if "ZERO_LAYER" not in frame["group"].status.flag_names():
+            continue
+        llrs = np.array(pk.beats_to_llrs(received.tdata[:-1])[: job.res * job.layers * job.bits])
+        layer = llrs.reshape(job.res, job.layers, job.bits)[:, job.layers - 2]
+        assert not layer.any(), f"job {job.job_id}: zero layer carries non-zero LLRs"
+
+
+def full_scale(rng, job, groups):
+    out = []
+    for h_re, h_im, y_re, y_im in groups:
+        h_re, h_im, y_re, y_im = (part.copy() for part in (h_re, h_im, y_re, y_im))
+        h_re[0, 0], h_im[1, 0] = 32767, -32768
+        y_re[::3, 0] = 32767
+        y_im[1::5, 2] = -32768
+        out.append((h_re, h_im, y_re, y_im))
+    return out
+
+
+@cocotb.test()
+async def saturated_inputs(dut):
+    await run_corner(dut, [({"layers": 4, "modulation": 1}, full_scale)], expect_flag="INPUT_SAT")
+
+
+def y_at_limit(rng, job, groups):
+    out = []
+    for h_re, h_im, y_re, y_im in groups:
+        h_re, h_im = h_re // 64, h_im // 64
+        y_re = np.where(rng.random(y_re.shape) < 0.5, 32767, -32767).astype(np.int64)
+        y_im = np.where(rng.random(y_im.shape) < 0.5, 32766, -32768).astype(np.int64)
+        out.append((h_re, h_im, y_re, y_im))
+    return out
+
+
+@cocotb.test()
+async def y_overflow(dut):
+    await run_corner(
+        dut,
+        [({"layers": 4, "modulation": 2}, y_at_limit), ({"layers": 1, "modulation": 0}, y_at_limit)],
+        expect_flag="Y_OVERFLOW",
+    )
+
+
+# Packet faults
+
+
+@cocotb.test()
+async def malformed_resync(dut):
+    env = await start(dut, input_busy=0.2, output_busy=0.2)
+
+    async def body():
+        job = descriptor(env, layers=3, modulation=2, group_rbs=2, group_count=7)
+        groups = draw_job(env.rng, job)
+        await env.submit(job)
+        packets = [
+            (pk.channel_packet(job.job_id, g, *group[:2]), pk.re_packet(job.job_id, g, *group[2:]))
+            for g, group in enumerate(groups)
+        ]
+
+        # Group 1: wrong beats field on a packet of the right length
+        channel, received = packets[1]
+        packets[1] = (channel, [received[0] + (1 << 32)] + received[1:])
+
+        # Group 2: two beats past the expected end
+        channel, received = packets[2]
+        packets[2] = (channel + [0x1234, 0x5678], received)
+
+        # Group 3: RE packet ends three beats early
+        channel, received = packets[3]
+        packets[3] = (channel, received[:-3])
+
+        # Group 4: a packet of the wrong type first, then nothing, so group 5 is ahead
+        wrong_type = pk.header_word(job.job_id, 4, pk.TYPE_RE, 3)
+        packets[4] = None
+
+        for g, pair in enumerate(packets):
+            if g == 4:
+                env.send("ch", [wrong_type, 1, 2, 3])
+                continue
+            env.send("ch", pair[0])
+            env.send("re", pair[1])
+        codes = [frame["group"].code for frame in env.model.frames]
+        assert codes == [0, 1, 1, 1, 1, 0, 0], f"stimulus gives group codes {codes}"
+
+        clean = descriptor(env, modulation=1, group_count=3)
+        await env.start_job(clean)
+        await env.drain()
+        await env.check_registers()
+        dut._log.info("groups 1 to 4 MALFORMED as predicted, job %d clean", clean.job_id)
+
+    await env.run(body(), 40000)
+
+
+@cocotb.test()
+async def stray_packet(dut):
+    env = await start(dut, input_busy=0.3, output_busy=0.3)
+
+    async def body():
+        first = descriptor(env, layers=2, modulation=1, group_count=5)
+        second = descriptor(env, layers=4, modulation=2, group_count=2)
+        third = descriptor(env, layers=1, modulation=0, group_count=3)
+        data = {}
+        for job in (first, second, third):
+            data[job.job_id] = draw_job(env.rng, job)
+            await env.submit(job)
+
+        stray_channel = pk.channel_packet(99, 1, *data[first.job_id][1][:2])
+        stray_re = pk.re_packet(99, 1, *data[first.job_id][1][2:])
+        for g, group in enumerate(data[first.job_id]):
+            # Insert strays between groups 1 and 2, and let one replace group 3's channel packet
+            if g == 2:
+                env.send("ch", stray_channel)
+                env.send("re", stray_re)
+            env.send("ch", stray_channel if g == 3 else pk.channel_packet(first.job_id, g, *group[:2]))
+            env.send("re", pk.re_packet(first.job_id, g, *group[2:]))
+        env.send_job(second, data[second.job_id])
+        env.send_job(third, data[third.job_id])
+
+        codes = [(frame["job_id"], frame["group"].code) for frame in env.model.frames]
+        dut._log.info("model group codes %s", codes)
+        assert [code for _, code in codes] == [0, 0, 0, 1, 0, 0, 0, 0, 0, 0]
+        await env.drain()
+        await env.check_registers()
+
+    await env.run(body(), 40000)
+
+
+@cocotb.test()
+async def surplus_packet(dut):
+    env = await start(dut, input_busy=0.2)
+
+    async def body():
+        job = descriptor(env, layers=2, modulation=1, group_count=2)
+        groups = await env.start_job(job)
+        extra = groups[0]
+        env.send("ch", pk.channel_packet(job.job_id, 2, *extra[:2]))
+        env.send("re", pk.re_packet(job.job_id, 2, *extra[2:]))
+        await env.drain()
+        await env.check_registers()
+        dut._log.info("job %d done with its surplus packets held at the inputs", job.job_id)
+
+        # The next job meets the surplus packets first and drops them
+        following = descriptor(env, layers=4, modulation=0, group_count=2)
+        await env.start_job(following)
+        await env.drain()
+        await env.check_registers()
+        assert env.model.count_range(pk.FAULT_PKT_STRAY) == (2, 2)
+
+    await env.run(body(), 30000)
+
+
+@cocotb.test()
+async def last_job_without_groups(dut):
+    env = await start(dut)
+
+    async def body():
+        job = descriptor(env, group_count=2)
+        await env.start_job(job)
+        empty = descriptor(env, group_count=0)
+        await env.submit(empty)
+        await env.drain()
+        await env.check_registers(exact_first=(pk.FAULT_DESC_FIELD, empty.job_id, 0))
+        dut._log.info("rejected job %d completed with no job behind it", empty.job_id)
+
+    await env.run(body(), 20000)
+
+
+def bad_descriptors(env):
+    return [
+        descriptor(env, layers=0),
+        descriptor(env, modulation=3),
+        descriptor(env, k=17),
+        descriptor(env, det_mode=3),
+        descriptor(env, clip=0),
+        descriptor(env, group_rbs=5),
+        descriptor(env, group_rbs=0),
+        descriptor(env, k=0),
+        descriptor(env, layers=5),
+    ]
+
+
+@cocotb.test()
+async def placeholders_then_submit(dut):
+    env = await start(dut)
+
+    async def body():
+        bad = bad_descriptors(env)
+        for first in range(0, len(bad), 4):
+            for job in bad[first : first + 4]:
+                refused = await env.submit(job)
+                assert not refused
+            if len(bad[first : first + 4]) == 4:
+                # Every slot holds a placeholder now, so a fifth submit is refused
+                late = descriptor(env, layers=2, group_count=2)
+                assert await env.submit(late)
+                await env.wait_records(4)
+                await env.pop_all()
+        job = descriptor(env, layers=2, modulation=2, group_count=2)
+        await env.start_job(job)
+        await env.drain()
+        await env.check_registers()
+        status = await env.read(pk.STATUS)
+        assert status & pk.STATUS_SUBMIT_OVERFLOW, "SUBMIT_OVERFLOW not set by the refused submits"
+
+    await env.run(body(), 20000)
+
+
+@cocotb.test()
+async def duplicate_job_id(dut):
+    env = await start(dut, input_busy=0.2)
+
+    async def body():
+        job = descriptor(env, group_count=3)
+        groups = draw_job(env.rng, job)
+        await env.submit(job)
+        twin = descriptor(env, job_id=job.job_id, layers=2)
+        await env.submit(twin)
+        both = descriptor(env, job_id=job.job_id, clip=0)
+        await env.submit(both)
+        env.send_job(job, groups)
+        await env.drain()
+        await env.check_registers()
+        assert env.model.count_range(pk.FAULT_DESC_DUP_ID) == (1, 1)
+        assert env.model.count_range(pk.FAULT_DESC_FIELD) == (1, 1)
+
+    await env.run(body(), 20000)
+
+
+async def queued_job_removed(dut, cases):
+    env = await start(dut, input_busy=0.2, output_busy=0.2)
+
+    async def body():
+        for case in cases:
+            first = descriptor(env, layers=2, group_count=2)
+            middle = descriptor(env, layers=3, modulation=2, group_count=2)
+            last = descriptor(env, layers=4, modulation=0, group_count=2)
+            data = {}
+            for job in (first, middle, last):
+                data[job.job_id] = draw_job(env.rng, job)
+                if job is middle and case.startswith("rejected"):
+                    job.clip = 0
+                await env.submit(job)
+            if case.startswith("aborted"):
+                await env.abort(middle.job_id)
+            for job in (first, middle, last):
+                if job is not middle or case.endswith("sent"):
+                    env.send_job(job, data[job.job_id])
+            await env.drain()
+            await env.check_registers()
+            dut._log.info("job %d %s: jobs %d and %d bit-exact", middle.job_id, case, first.job_id, last.job_id)
+
+    await env.run(body(), 40000)
+
+
+@cocotb.test()
+async def queued_job_aborted(dut):
+    await queued_job_removed(dut, ("aborted, packets sent", "aborted, packets absent"))
+
+
+@cocotb.test()
+async def queued_job_rejected(dut):
+    await queued_job_removed(dut, ("rejected, packets sent", "rejected, packets absent"))
+
+
+@cocotb.test()
+async def abort_running(dut):
+    env = await start(dut, input_busy=0.1)
+
+    async def body():
+        env.watch_inputs()
+        env.sink.pause = True
+        running = descriptor(env, layers=4, modulation=2, group_count=6)
+        await env.start_job(running)
+        queued = descriptor(env, layers=2, group_count=2)
+        queued_groups = draw_job(env.rng, queued)
+        await env.submit(queued)
+        while env.packets_in["re"] < running.group_count:
+            await RisingEdge(dut.clk)
+
+        # Let two groups out, stall again and abort
+        env.sink.pause = False
+        while len(env.received) < 2:
+            await RisingEdge(dut.clk)
+        env.sink.pause = True
+        await env.cycles(20)
+        groups_in = env.packets_in["re"]
+        dut._log.info("%d groups in, %d out, aborting job %d", groups_in, len(env.received), running.job_id)
+        await env.abort(running.job_id, started=True)
+        env.set_pauses(output_busy=0.3)
+        await env.wait_records(1)
+        await env.cycles(16)
+        seen, ends = env.unsettled_frames(running.job_id)
+        dut._log.info("ABORT write completed at cycle %d", env.abort_cycle)
+        for frame, end in zip(seen, ends):
+            status = pk.parse_status(frame[-1][0])
+            dut._log.info(
+                "group %d: status code %d, %d beats, last at cycle %d", status.group_index, status.code, len(frame), end
+            )
+        ended = sum(end <= env.abort_cycle for end in ends)
+        whole = env.model.settle_abort(running.job_id, seen, ended)
+        dut._log.info("job %d aborted: %d groups whole, %d closed ABORTED", running.job_id, whole, len(seen) - whole)
+
+        # The job behind runs as if nothing happened
+        env.send_job(queued, queued_groups)
+        await env.drain()
+        await env.check_registers(exact_first=(pk.FAULT_ABORTED, running.job_id, 0))
+        dut._log.info("job %d after the abort bit-exact", queued.job_id)
+
+    await env.run(body(), 30000)
+
+
+@cocotb.test()
+async def abort_started_idle(dut):
+    # Ingest has started the job, but none of its packets has arrived
+    env = await start(dut)
+
+    async def body():
+        first = descriptor(env, group_count=2)
+        await env.start_job(first)
+        await env.drain()
+        idle = descriptor(env, layers=2, group_count=3)
+        await env.submit(idle)
+        await env.cycles(20)
+        await env.abort(idle.job_id, started=True)
+        clean = descriptor(env, layers=3, modulation=2, group_count=2)
+        await env.start_job(clean)
+        await env.drain()
+        await env.check_registers()
+        dut._log.info("job %d aborted with nothing read, job %d bit-exact", idle.job_id, clean.job_id)
+
+    await env.run(body(), 20000)
+
+
+# Registers
+
+
+@cocotb.test()
+async def register_map(dut):
+    env = await start(dut)
+
+    async def body():
+        assert await env.read(pk.ID) == pk.ID_VALUE
+        build = await env.read(pk.BUILD)
+        log2_contexts = pk.CONTEXTS.bit_length() - 1
+        assert build == 4 | 4 << 4 | pk.SLOTS << 8 | log2_contexts << 12, f"BUILD reads {build:#x}"
+
+        # Check byte strobes on a staging word
+        word = pk.JOB_WORD + 4 * 5
+        await env.write(word, 0x11223344)
+        await env.apb.write(word, 0xAABBCCDD, strb=0b0101)
+        assert await env.read(word) == 0x11BB33DD
+
+        # Check unmapped and CPE-only addresses
+        for address in (0x01C, 0x06C, 0x078, 0x0A0, 0x114, 0x1F0, pk.RING_BASE_LO, pk.RING_CTRL, 0x800, 0xFFC):
+            await env.write(address, 0xFFFFFFFF, error=True)
+            value = await env.read(address, error=True)
+            assert value == 0, f"unmapped {address:#05x} reads {value:#x}"
+
+        # Check write-only reads, read-only writes and command strobes
+        assert await env.read(pk.JOB_SUBMIT) == 0
+        await env.write(pk.ID, 0)
+        assert await env.read(pk.ID) == pk.ID_VALUE
+        await env.apb.write(pk.JOB_SUBMIT, 1, strb=0b1110)
+        assert (await env.read(pk.STATUS) >> 4) & 7 == 0, "JOB_SUBMIT acted without pstrb[0]"
+        dut._log.info("ID, BUILD, strobes and unmapped addresses as specified")
+
+        # Abort an unknown job
+        await env.abort(200)
+
+        # Raise a completion interrupt, then pop it away
+        await env.write(pk.IRQ_ENABLE, pk.IRQ_COMPLETION)
+        job = descriptor(env, group_count=1)
+        await env.start_job(job)
+        await env.wait_frames()
+        await env.wait_records(1)
+        await env.cycles(2)
+        assert int(dut.irq.value) == 1, "irq low with a record waiting and COMPLETION enabled"
+        await env.pop_all()
+        await env.cycles(2)
+        assert int(dut.irq.value) == 0, "irq high after the last record was popped"
+
+        # Clear a fault counter by writing it, and the statistics by STAT_CLEAR
+        bad = descriptor(env, layers=0)
+        await env.submit(bad)
+        await env.wait_records(1)
+        await env.pop_all()
+        await env.check_registers(exact_first=(pk.FAULT_DESC_FIELD, bad.job_id, 0))
+        await env.apb.write(pk.fault_count_address(pk.FAULT_DESC_FIELD), 0, strb=0b1100)
+        assert await env.read(pk.fault_count_address(pk.FAULT_DESC_FIELD)) == 1, "counter cleared without pstrb[1:0]"
+        await env.clear_faults()
+        await env.write(pk.STAT_CLEAR, 1)
+        env.model.clear_stats()
+        await env.check_registers()
+        dut._log.info("interrupt, counters and statistics clear as specified")
+
+    await env.run(body(), 10000)
+
+
+# Fault capture latency
+
+
+async def measure_capture(env, latencies, name, expected, inject):
+    """Clear the faults, inject one, and time its capture through the FAULT interrupt."""
+    dut = env.dut
+    await env.clear_faults()
+    assert await env.wait_signal(dut.irq, 0, 20) is not None, "irq stays high after the clear"
+    start_cycle = await inject()
+    waited = await env.wait_signal(dut.irq, 1, 3 * FAULT_BOUND)
+    assert waited is not None, f"{name}: no fault interrupt within {3 * FAULT_BOUND} cycles"
+    latency = cycle_now() - start_cycle
+    capture = pk.parse_fault_capture(await env.read(pk.FAULT_CAPTURE))
+    latencies[name] = latency
+    dut._log.info("%s: captured %s after %d cycles", name, capture, latency)
+    assert capture.valid and capture.key() == expected, f"{name}: FAULT_CAPTURE {capture}, expected {expected}"
+
+
+@cocotb.test()
+async def fault_capture_latency(dut):
+    env = await start(dut)
+    latencies = {}
+
+    async def measure(name, expected, inject):
+        await measure_capture(env, latencies, name, expected, inject)
+
+    def slow(**fields):
+        values = {"layers": 4, "modulation": 2, "group_rbs": 4, "group_count": 2}
+        values.update(fields)
+        return descriptor(env, **values)
+
+    async def submit_now(job):
+        await env.submit(job)
+        return cycle_now()
+
+    def send_now(job, groups, skip=()):
+        start_cycle = cycle_now()
+        for g, group in enumerate(groups):
+            if g not in skip:
+                env.send_group(job.job_id, g, group)
+        return start_cycle
+
+    async def body():
+        await env.write(pk.IRQ_ENABLE, pk.IRQ_FAULT)
+
+        # Descriptor faults
+        bad = slow(group_count=0)
+        await measure("DESC_FIELD", (pk.FAULT_DESC_FIELD, bad.job_id, 0), lambda: submit_now(bad))
+        held = slow()
+        held_groups = draw_job(env.rng, held)
+        await env.submit(held)
+        twin = slow(job_id=held.job_id)
+        await measure("DESC_DUP_ID", (pk.FAULT_DESC_DUP_ID, held.job_id, 0), lambda: submit_now(twin))
+        env.send_job(held, held_groups)
+        await env.drain()
+
+        # Packet faults
+        job = slow(group_count=3)
+        groups = draw_job(env.rng, job)
+        await env.submit(job)
+
+        async def missing():
+            return send_now(job, groups, skip=(0,))
+
+        await measure("PKT_HEADER", (pk.FAULT_PKT_HEADER, job.job_id, 0), missing)
+        await env.drain()
+
+        job = slow(group_count=2)
+        groups = draw_job(env.rng, job)
+        await env.submit(job)
+
+        async def wrong_length():
+            start_cycle = cycle_now()
+            env.send("ch", pk.channel_packet(job.job_id, 0, *groups[0][:2]))
+            received = pk.re_packet(job.job_id, 0, *groups[0][2:])
+            env.send("re", received[:-1])
+            env.send_group(job.job_id, 1, groups[1])
+            return start_cycle
+
+        await measure("PKT_LENGTH", (pk.FAULT_PKT_LENGTH, job.job_id, 0), wrong_length)
+        await env.drain()
+
+        job = slow(group_count=1)
+        groups = draw_job(env.rng, job)
+        await env.submit(job)
+
+        async def stray():
+            start_cycle = cycle_now()
+            env.send("ch", pk.channel_packet(99, 7, *groups[0][:2]))
+            env.send_group(job.job_id, 0, groups[0])
+            return start_cycle
+
+        await measure("PKT_STRAY", (pk.FAULT_PKT_STRAY, 99, 7), stray)
+        await env.drain()
+
+        # Group faults
+        for name, code, make in (
+            ("SIGMA_ZERO", pk.FAULT_SIGMA_ZERO, with_sigma(0)),
+            ("RANK_DEFICIENT", pk.FAULT_RANK_DEFICIENT, then(singular, tiny_sigma)),
+            ("ZERO_LAYER", pk.FAULT_ZERO_LAYER, zero_layer),
+            ("INPUT_SAT", pk.FAULT_INPUT_SAT, full_scale),
+            ("INPUT_SAT y", pk.FAULT_INPUT_SAT, y_at_limit),
+        ):
+            job = slow(group_count=1)
+            groups = make(env.rng, job, draw_job(env.rng, job))
+            if name == "INPUT_SAT y":
+                groups = [(h_re * 4, h_im * 4, y_re // 2, y_im // 2) for h_re, h_im, y_re, y_im in groups]
+            await env.submit(job)
+
+            async def group_fault():
+                return send_now(job, groups)
+
+            # A later unit may find a second fault in the same group, but this one comes first
+            await measure(name, (code, job.job_id, 0), group_fault)
+            assert (code, job.job_id, 0) in env.model.fault_keys(), f"{name}: the model sees no such fault"
+            await env.drain()
+
+        # Overflow in a group queued behind six others, timed from its RE header's handshake
+        job = slow(group_count=7)
+        groups = draw_job(env.rng, job)
+        h_re, h_im, y_re, y_im = groups[-1]
+        groups[-1] = y_at_limit(env.rng, job, [(h_re * 4, h_im * 4, y_re, y_im)])[0]
+        groups[-1] = groups[-1][:2] + (groups[-1][2] // 2, groups[-1][3] // 2)
+        await env.submit(job)
+        env.watch_inputs()
+
+        async def loaded():
+            send_now(job, groups)
+            while env.header_cycle("re", job.job_id, 6) is None:
+                await RisingEdge(dut.clk)
+            return env.header_cycle("re", job.job_id, 6)
+
+        await measure("INPUT_SAT y, loaded", (pk.FAULT_INPUT_SAT, job.job_id, 6), loaded)
+        keys = env.model.fault_keys()
+        assert keys == {(pk.FAULT_INPUT_SAT, job.job_id, 6)}, f"loaded case: stimulus gives faults {keys}"
+        await env.drain()
+
+        table = ", ".join(f"{name} {cycles}" for name, cycles in latencies.items())
+        dut._log.info("fault capture latency in cycles: %s", table)
+        worst = max(latencies, key=latencies.get)
+        assert latencies[worst] <= FAULT_BOUND, f"{worst} captured after {latencies[worst]} cycles"
+
+    await env.run(body(), 60000)
+
+
+@cocotb.test()
+async def fault_capture_abort(dut):
+    env = await start(dut)
+    latencies = {}
+
+    async def body():
+        await env.write(pk.IRQ_ENABLE, pk.IRQ_FAULT)
+        running = descriptor(env, layers=4, modulation=2, group_rbs=4, group_count=1)
+        queued = descriptor(env, layers=4, modulation=2, group_rbs=4, group_count=1)
+        running_groups = draw_job(env.rng, running)
+        await env.submit(running)
+        await env.submit(queued)
+
+        async def abort():
+            start_cycle = cycle_now()
+            await env.abort(queued.job_id)
+            return start_cycle
+
+        await measure_capture(env, latencies, "ABORTED", (pk.FAULT_ABORTED, queued.job_id, 0), abort)
+        env.send_job(running, running_groups)
+        await env.drain()
+        assert latencies["ABORTED"] <= FAULT_BOUND
+
+    await env.run(body(), 20000)
+
+
+# Reset
+
+
+@cocotb.test()
+async def reset_mid_traffic(dut):
+    env = await start(dut, input_busy=0.2, output_busy=0.6)
+
+    async def body():
+        await env.write(pk.IRQ_ENABLE, pk.IRQ_COMPLETION | pk.IRQ_FAULT)
+        busy = descriptor(env, layers=4, modulation=2, group_rbs=2, group_count=6)
+        await env.start_job(busy)
+        queued = descriptor(env, layers=1, group_rbs=4, group_count=4)
+        queued_groups = draw_job(env.rng, queued)
+        await env.submit(queued)
+        await env.wait_frames(2)
+        env.check_scoreboard()
+        env.send_job(queued, queued_groups)
+
+        # Wait for an LLR beat held by backpressure inside a group
+        while True:
+            await FallingEdge(dut.clk)
+            if int(dut.llr_tvalid.value) and not int(dut.llr_tready.value) and not int(dut.llr_tlast.value):
+                break
+        inputs_busy = [name for name, source in env.sources.items() if not source.idle()]
+        dut._log.info("%d frames out, reset with an LLR beat held and inputs %s busy", len(env.received), inputs_busy)
+
+        # Hold every input active through the reset and check that nothing is taken
+        dut.rst_n.value = 0
+        for source in env.sources.values():
+            source.clear()
+        for cycle in range(6):
+            dut.psel.value, dut.penable.value, dut.paddr.value, dut.pwrite.value = 1, int(cycle > 0), pk.ID, 0
+            dut.ch_tvalid.value, dut.re_tvalid.value, dut.llr_tready.value = 1, 1, 1
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            outputs = ("pready", "ch_tready", "re_tready", "llr_tvalid", "irq")
+            seen = {name: int(getattr(dut, name).value) for name in outputs}
+            assert not any(seen.values()), f"reset cycle {cycle}: {seen}"
+            await FallingEdge(dut.clk)
+        env.model.reset()
+        env.received, env.compared, env.frame_times = [], 0, []
+
+        # Release reset with an APB setup phase and a channel header beat in the first cycle.
+        # The source takes over the packet after the header's handshake.
+        job = descriptor(env, layers=2, modulation=1, group_count=2)
+        groups = draw_job(env.rng, job)
+        channel = pk.channel_packet(job.job_id, 0, *groups[0][:2])
+        dut.rst_n.value = 1
+        dut.psel.value, dut.penable.value, dut.paddr.value, dut.pwrite.value = 1, 0, pk.ID, 0
+        dut.ch_tvalid.value, dut.ch_tdata.value, dut.ch_tlast.value = 1, channel[0], 0
+        dut.re_tvalid.value = 0
+        env.sources["ch"].send_nowait(AxiStreamFrame(channel[1:]))
+        await RisingEdge(dut.clk)
+        assert int(dut.ch_tready.value) == 1, "channel header beat not taken in the first cycle after reset"
+        dut.penable.value = 1
+        await FallingEdge(dut.clk)
+        assert int(dut.pready.value) == 1, "APB access started in the first cycle after reset waits"
+        assert int(dut.prdata.value) == pk.ID_VALUE, f"ID reads {int(dut.prdata.value):#x}"
+        assert int(dut.pslverr.value) == 0
+        await RisingEdge(dut.clk)
+        dut.psel.value, dut.penable.value = 0, 0
+        await FallingEdge(dut.clk)
+
+        # Registers are back at their reset values
+        for address, name in ((pk.STATUS, "STATUS"), (pk.COMPLETION_LEVEL, "COMPLETION_LEVEL"),
+                              (pk.FAULT_CAPTURE, "FAULT_CAPTURE"), (pk.IRQ_STATUS, "IRQ_STATUS"),
+                              (pk.IRQ_ENABLE, "IRQ_ENABLE"), (pk.STAT_JOBS, "STAT_JOBS"),
+                              (pk.fault_count_address(pk.FAULT_DESC_FIELD), "FAULT_COUNT1")):  # fmt: skip
+            value = await env.read(address)
+            assert value == 0, f"{name} reads {value:#x} after reset"
+
+        # The beats taken without a job are classified once it exists, and the job is bit-exact
+        await env.submit(job)
+        env.model.send("ch", channel)
+        env.send("re", pk.re_packet(job.job_id, 0, *groups[0][2:]))
+        env.send_group(job.job_id, 1, groups[1])
+        await env.drain()
+        await env.check_registers()
+        dut._log.info("job %d after reset bit-exact", job.job_id)
+
+    await env.run(body(), 40000)
+
+
+# Submit with every slot taken
+
+
+@cocotb.test()
+async def submit_overflow(dut):
+    env = await start(dut)
+
+    async def body():
+        await env.write(pk.IRQ_ENABLE, pk.IRQ_SUBMIT_OVERFLOW)
+        jobs = [descriptor(env, layers=2, group_count=1) for _ in range(4)]
+        data = []
+        for job in jobs:
+            data.append(draw_job(env.rng, job))
+            assert not await env.submit(job)
+        refused = descriptor(env, layers=2, group_count=1)
+        assert await env.submit(refused), "model does not refuse the fifth submit"
+
+        status = await env.read(pk.STATUS)
+        assert status & pk.STATUS_SUBMIT_OVERFLOW, f"STATUS {status:#x} without SUBMIT_OVERFLOW"
+        assert (status >> 4) & 7 == 4, f"STATUS {status:#x} does not show four slots in use"
+        irq_status = await env.read(pk.IRQ_STATUS)
+        assert irq_status & pk.IRQ_SUBMIT_OVERFLOW, f"IRQ_STATUS {irq_status:#x}"
+        await env.cycles(2)
+        assert int(dut.irq.value) == 1, "irq low with SUBMIT_OVERFLOW enabled and set"
+        assert await env.read(pk.COMPLETION_LEVEL) == 0
+
+        # Clear the sticky bits
+        await env.write(pk.STATUS, pk.STATUS_SUBMIT_OVERFLOW)
+        await env.write(pk.IRQ_CLEAR, pk.IRQ_SUBMIT_OVERFLOW)
+        assert not await env.read(pk.STATUS) & pk.STATUS_SUBMIT_OVERFLOW, "SUBMIT_OVERFLOW stays after write 1"
+        assert not await env.read(pk.IRQ_STATUS) & pk.IRQ_SUBMIT_OVERFLOW, "IRQ cause stays after IRQ_CLEAR"
+
+        for job, groups in zip(jobs, data):
+            env.send_job(job, groups)
+        await env.drain()
+        await env.check_registers()
+
+        # The refused descriptor left no trace, so its ID is free
+        await env.start_job(refused)
+        await env.drain()
+        await env.check_registers()
+
+    await env.run(body(), 20000)
+
+
+# Throughput
+
+
+async def throughput(dut, modulation, det_mode=FORCE_LMMSE, k=8, target=TARGET_CYCLES_PER_RE):
+    env = await start(dut)
+    job = descriptor(
+        env, layers=4, modulation=modulation, det_mode=det_mode, k=k, group_rbs=1, group_count=THROUGHPUT_GROUPS
+    )
+    res = 12 * THROUGHPUT_GROUPS
+
+    async def body():
+        groups = draw_job(env.rng, job)
+        await env.submit(job)
+        first_input = cycle_now()
+        env.send_job(job, groups)
+        await env.wait_frames()
+
+        # Rate between the first and last status beats, and over the whole job
+        ends = [end for _, end in env.frame_times]
+        steady = (ends[-1] - ends[0]) / (res - 12)
+        whole = (ends[-1] - first_input) / res
+        dut._log.info(
+            "throughput, mode %d, K %d, %d layers, %d bits, %d groups of 12 REs: %.3f cycles per RE from the "
+            "first to the last status beat, %.3f from the first input beat (target %.1f)",
+            det_mode, k, job.layers, job.bits, THROUGHPUT_GROUPS, steady, whole, target,
+        )  # fmt: skip
+        await env.drain()
+        assert steady <= target, f"{steady:.3f} cycles per RE, target {target}"
+
+    await env.run(body(), 40 * THROUGHPUT_GROUPS * 48)
+
+
+@cocotb.test()
+async def throughput_64qam(dut):
+    await throughput(dut, 2)
+
+
+@cocotb.test()
+async def throughput_qpsk(dut):
+    await throughput(dut, 0)
+
+
+@cocotb.test()
+async def throughput_kbest8(dut):
+    await throughput(dut, 2, det_mode=FORCE_KBEST, k=8)
+
+
+@cocotb.test()
+async def throughput_kbest16(dut):
+    await throughput(dut, 1, det_mode=FORCE_KBEST, k=16, target=2 * TARGET_CYCLES_PER_RE)
+
+
+# Output backpressure
+
+
+@cocotb.test()
+async def long_backpressure(dut):
+    env = await start(dut, input_busy=0.1)
+
+    async def body():
+        env.watch_inputs()
+        env.sink.pause = True
+        job = descriptor(env, layers=4, modulation=1, group_rbs=1, group_count=12)
+        await env.start_job(job)
+        await env.cycles(3000)
+        groups_in = min(env.packets_in.values())
+        held = groups_in - len(env.received)
+        dut._log.info("output stalled 3000 cycles: %d groups taken in, %d out", groups_in, len(env.received))
+        env.set_pauses(output_busy=0.5)
+        await env.drain()
+        await env.check_registers()
+        assert held >= 4, f"only {held} groups held in the block during the stall"
+
+    await env.run(body(), 40000)
+
+
+# K-best path
+
+
+@cocotb.test()
+async def kbest_forced(dut):
+    env = await start(dut, input_busy=0.2, output_busy=0.2)
+
+    async def body():
+        for fields in (
+            {"modulation": 1, "k": 8},
+            {"modulation": 2, "k": 16, "layers": 2},
+            {"modulation": 0, "k": 1, "layers": 3, "group_rbs": 2},
+        ):
+            job = descriptor(env, det_mode=FORCE_KBEST, **fields)
+            await env.free_slot()
+            await env.start_job(job, snr_db=15.0)
+        await env.drain()
+        await env.check_registers()
+
+    await env.run(body(), 20000)
+
+
+@cocotb.test()
+async def kbest_k_sequence(dut):
+    env = await start(dut)
+
+    async def body():
+        for k, modulation, layers in ((16, 2, 4), (8, 2, 4), (4, 0, 4), (1, 0, 1)):
+            await env.free_slot()
+            job = descriptor(env, det_mode=FORCE_KBEST, k=k, modulation=modulation, layers=layers, group_count=3)
+            await env.start_job(job, snr_db=15.0)
+        await env.drain()
+        await env.check_registers()
+
+    await env.run(body(), 20000)
+
+
+@cocotb.test()
+async def kbest_mixed_backpressure(dut):
+    # Set the threshold at the median spread of the drawn channels, so that about half
+    # of the groups take each detector
+    rng = np.random.default_rng(seed_of(dut))
+    probe = pk.Descriptor(job_id=1, layers=4, modulation=1, det_mode=AUTO, k=8, group_count=12)
+    groups = draw_job(rng, probe, snr_db=15.0, correlation="high")
+    spreads = []
+    for h_re, h_im, _, _ in groups:
+        norm = fixed.normalize(h_re, h_im, probe.sigma, probe.modulation)
+        decomposition = fixed.qrd(norm["hc_re"], norm["hc_im"], norm["sigma_e"], probe.layers, pk.NR)
+        spreads.append(fixed.select(np.diagonal(decomposition["r_re"]), norm["sigma_e"], 1, FORCE_LMMSE)["spread"])
+    threshold = int(np.median(spreads))
+    thresholds = {(0, 1): [threshold] * 8}
+    env = await start(dut, input_busy=0.1, thresholds=thresholds)
+
+    async def body():
+        env.watch_inputs()
+        probe.job_id = env.job_id()
+        await env.submit(probe)
+        env.sink.pause = True
+        env.send_job(probe, groups)
+        kinds = ["K" if frame["group"].kbest else "L" for frame in env.model.frames]
+        dut._log.info("threshold %d, detectors per group %s", threshold, "".join(kinds))
+        assert "K" in kinds and "L" in kinds
+        await env.cycles(3000)
+        held = min(env.packets_in.values()) - len(env.received)
+        dut._log.info("output stalled 3000 cycles with %d groups held in the block", held)
+        env.set_pauses(output_busy=0.5)
+        await env.drain()
+        await env.check_registers()
+        assert held >= 4, f"only {held} groups held in the block during the stall"
+
+    await env.run(body(), 20000)
+
+
+# Test list and pytest entry
+
+QUEUED_ABORT = "ingest checker a_start_valid_held fires: a job start is withdrawn when a queued job is aborted"
+
+CASES = {
+    "register_map": None,
+    "random_qpsk": None,
+    "random_16qam": None,
+    "random_64qam": None,
+    "singular_channel": None,
+    "sigma_zero": None,
+    "zero_energy_layer": None,
+    "saturated_inputs": None,
+    "y_overflow": None,
+    "malformed_resync": None,
+    "stray_packet": None,
+    "surplus_packet": None,
+    "last_job_without_groups": None,
+    "placeholders_then_submit": None,
+    "duplicate_job_id": None,
+    "queued_job_aborted": QUEUED_ABORT,
+    "queued_job_rejected": None,
+    "abort_running": "groups of a running job that leave after its abort keep status OK and all their LLRs",
+    "abort_started_idle": "an aborted started job is not stopped at ingest; later packets end its groups MALFORMED",
+    "fault_capture_latency": None,
+    "fault_capture_abort": QUEUED_ABORT,
+    "reset_mid_traffic": None,
+    "submit_overflow": None,
+    "throughput_64qam": None,
+    "throughput_qpsk": None,
+    "throughput_kbest8": None,
+    "throughput_kbest16": None,
+    "long_backpressure": None,
+    "kbest_forced": None,
+    "kbest_k_sequence": None,
+    "kbest_mixed_backpressure": None,
+}
+
+
+def sources():
+    listed = ["rtl/pmd_hs.f"]
+    if (REPO_ROOT / "dv" / "sva" / "pmd_sva.f").is_file():
+        listed.append("dv/sva/pmd_sva.f")
+    return listed + ["dv/tests/top/pmd_top_hs_tb.sv"]
+
+
+@pytest.mark.parametrize(
+    "testcase",
+    [
+        pytest.param(name, marks=pytest.mark.known_issue(reason=reason)) if reason else name
+        for name, reason in CASES.items()
+    ],
+)
+def test_top_hs(testcase):
+    pmd_sim.run(
+        toplevel="pmd_top_hs_tb",
+        sources=sources(),
+        test_module="test_top_hs",
+        build_name="top_hs",
+        testcase=testcase,
+    )
