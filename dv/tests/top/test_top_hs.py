@@ -1077,7 +1077,6 @@ async def kbest_mixed_backpressure(dut):
 
 # Test list and pytest entry
 
-QUEUED_ABORT = "ingest checker a_start_valid_held fires: a job start is withdrawn when a queued job is aborted"
 
 CASES = {
     "register_map": None,
@@ -1095,12 +1094,12 @@ CASES = {
     "last_job_without_groups": None,
     "placeholders_then_submit": None,
     "duplicate_job_id": None,
-    "queued_job_aborted": QUEUED_ABORT,
+    "queued_job_aborted": None,
     "queued_job_rejected": None,
     "abort_running": "groups of a running job that leave after its abort keep status OK and all their LLRs",
     "abort_started_idle": "an aborted started job is not stopped at ingest; later packets end its groups MALFORMED",
     "fault_capture_latency": None,
-    "fault_capture_abort": QUEUED_ABORT,
+    "fault_capture_abort": None,
     "reset_mid_traffic": None,
     "submit_overflow": None,
     "throughput_64qam": None,
