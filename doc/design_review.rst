@@ -28,41 +28,41 @@ Architecture review
      - Every RE carries its group's context index, and every RE-path unit finds its
        parameters by that index. A context is freed only after its status beat has
        left.
-     - not yet covered
+     - ``test_top_hs[kbest_mixed_backpressure]`` (detectors alternating at minimum group size under a long stall) and ``test_top_hs[long_backpressure]``; ``test_pack`` detectors_overtake_in_the_reorder_buffer
    * - DR2
      - Back-to-back jobs with falling K, modulation or layer count: a later RE gains
        cycles at sorted or bypassed levels and reaches a sorter engine still in use.
      - high
      - Fixed level latency within a speed class, one busy counter per engine at the RE
        issue, and a drain of the K-best path when K falls from above 8 to 8 or less.
-     - not yet covered (K-best path not built)
+     - ``test_top_hs[kbest_k_sequence]`` (K 16, 8, 4, 1 with 64-QAM to QPSK and 4 to 1 layers); ``test_kbest`` back_to_back_class_changes; engine-busy assertion in ``pmd_kbest_checker``
    * - DR3
      - K-best scale including the gain while the packer applies it again, and a missing
        counter-hypothesis scaled by a gain below one.
      - medium
      - K-best scale 1/(Es sigma_e^2), the gain applied once in the packer, and missing
        hypotheses forced to the clip after the gain.
-     - not yet covered
+     - ``test_pack`` missing_hypothesis_with_gain_below_one; both scales bit-exact against the model in ``test_top_hs[random_*]``; scale agreement with the float max-log model not yet covered
    * - DR4
      - y shifted by the exponent of H saturates for most REs at 16-QAM and above.
      - medium
      - y carries 4 guard bits (handset) or 5 (CPE) above the full scale of H, and the
        overflows that remain are counted.
-     - not yet covered
+     - ``test_top_hs[y_overflow]``; ``make accuracy`` at 64-QAM (handset measured)
    * - DR5
      - A reorder buffer sized from the latency difference of the two detectors throttles
        a K-best-only job.
      - medium
      - Size from the slowest issue-to-drain latency over the fastest interval, plus
        credit return and output slack.
-     - not yet covered
+     - ``test_top_hs[throughput_kbest8]``, ``[throughput_64qam]``, ``[throughput_kbest16]``; K=16 K-best followed by LMMSE at full rate not yet covered
    * - DR6
      - A queued job that is aborted or rejected leaves the queue while its packets still
        arrive, so the next job's groups are taken as malformed.
      - high
      - Rejected and aborted jobs keep their place as placeholders, a descriptor whose ID
        is held in a slot is rejected, and packets are matched to jobs by ID.
-     - not yet covered
+     - ``test_top_hs[queued_job_aborted]``, ``[queued_job_rejected]``, ``[duplicate_job_id]``, ``[malformed_resync]``; ``test_ingest`` resync_cases
    * - DR7
      - CPE completion raised before a late write error response on the last LLR burst,
        and a descriptor-fetch error with no job to complete.
@@ -74,7 +74,7 @@ Architecture review
      - A soft reset in mid-packet drops a stream handshake and leaves bursts unfinished.
      - high
      - One reset for the whole block, recovery from a stuck job by abort.
-     - not yet covered
+     - ``test_top_hs[reset_mid_traffic]``; ``test_regs`` reset_first_access_and_mid_traffic; ``test_ingest`` reset_mid_packet
    * - DR9
      - Abort by slot hits a refilled slot, an abort at the last status beat gives two
        outcomes, and a submit that waits for a free slot deadlocks the CPU.
@@ -82,21 +82,21 @@ Architecture review
      - Abort by job ID, effective only before the last status beat leaves; a submit with
        no free slot returns PSLVERR and sets a sticky bit; the completion FIFO is as deep
        as the slots.
-     - not yet covered
+     - ``test_top_hs[submit_overflow]``; ``test_job_queue`` abort_cases (before, at and after the last status beat) and full_queue_refuses_submit; ``make formal``
    * - DR10
      - A fault found at ingest reaches its in-order status word after more than 2,000
        cycles.
      - high
      - Every fault is captured when it is detected, with per-code counters and an
        interrupt cause.
-     - not yet covered
+     - ``test_top_hs[fault_capture_latency]`` (handset; the CPE is not built)
    * - DR11
      - Two CORDIC micro-rotations per stage miss the clock, and a chained column step at
        one per stage exceeds the group period.
      - medium
      - One micro-rotation per stage, rotations ordered as a tree, and a QRD stage that
        holds several groups.
-     - not yet covered
+     - ``test_qrd`` back_to_back_interval (40 and 144 cycles against 48 and 192); ``make synth SYNTH_TOP=pmd_qrd_tb``
 
 Second review
 -------------
@@ -117,31 +117,31 @@ Second review
      - Only a packet of a job queued behind the running one ends it early. Any other
        foreign packet is dropped as stray, and missing groups are found from the group
        index.
-     - not yet covered
+     - ``test_top_hs[stray_packet]``, ``[surplus_packet]``; ``test_ingest`` resync_cases
    * - SR2
      - A rejected or aborted last job waits for a packet of another job to retire, so it
        never completes, and four of them block every submit.
      - high
      - Placeholders complete in order without waiting for any packet, packets whose ID is
        in no slot are dropped, and an ID held in a slot cannot be reused.
-     - not yet covered
+     - ``test_top_hs[last_job_without_groups]``, ``[placeholders_then_submit]``; aborted last job not yet covered (``test_top_hs[abort_started_idle]`` is a known failure)
    * - SR3
      - The shared exponent taken from H alone lets sigma_e overflow in a deep fade, so a
        noise-only group is weighted as data.
      - medium
      - The exponent is taken from the larger of the largest channel component and sigma.
-     - not yet covered
+     - ``test_fixed`` test_deep_fade_exponent_follows_sigma; ``test_ingest`` random_jobs against the model's normalize()
    * - SR4
      - A zero-energy layer searched last lets one parent fill the K-best list, so its bits
        and those of the other layers lack counter-hypotheses and are clipped.
      - medium
      - The levels of a zero-energy layer keep one child per parent with the PED
        unchanged, and the layer's LLRs are zero from both detectors.
-     - not yet covered (K-best path not built)
+     - ``test_kbest`` zero_energy_layers; ``test_top_hs[zero_energy_layer]``
    * - SR5
      - After an abort the groups of the job that hold contexts get no status beat, so
        their contexts are never freed and the block hangs after a few aborts.
      - high
      - Every group of an aborted job that holds a context sends one ABORTED status beat
        in order and frees its context. Groups not yet read send nothing.
-     - not yet covered (abort of a running job not built)
+     - ``test_top_hs[abort_running]`` (known failure: abort of a running job is not built)

@@ -772,3 +772,18 @@ def test_mixed_batch_equals_single_groups():
         assert np.array_equal(single["llr"], batch["llr"][group])
         assert single["status"]["flags"] == batch["flags"][group]
         assert single["status"]["llr_sat_count"] == batch["llr_sat_count"][group]
+
+
+def test_deep_fade_exponent_follows_sigma():
+    """A channel of magnitude 4 under sigma 256 keeps sigma_e inside its word."""
+    h_re = np.zeros((4, 2), dtype=np.int64)
+    h_im = np.zeros((4, 2), dtype=np.int64)
+    h_re[0, 0] = 4
+    h_im[1, 1] = -3
+    sigma = 256 << 4
+    for modulation in range(3):
+        out = fixed.normalize(h_re, h_im, sigma, modulation)
+        assert out["e"] == 15 - 8, f"exponent {out['e']} does not follow sigma"
+        scale = 2.0 ** (out["e"] - 2) * [46341, 41449, 40450][modulation] / 2**16
+        assert 2**12 <= out["sigma_e"] < 2**14
+        assert abs(out["sigma_e"] - 256 * scale) <= 0.5
