@@ -237,13 +237,16 @@ mutants:
 	fi
 	run $(PYTHON) dv/mutants/run.py
 
+# ACCURACY_ARGS selects a subset, e.g. "--build hs"
+ACCURACY_ARGS ?=
+
 accuracy:
 	@$(shell_helpers)
 	if [[ ! -f dv/model/accuracy.py ]]; then
 	  echo "accuracy: FAIL, dv/model/accuracy.py is missing"
 	  exit 1
 	fi
-	run $(PYTHON) dv/model/accuracy.py
+	run $(PYTHON) dv/model/accuracy.py $(ACCURACY_ARGS)
 
 # Sources of SYNTH_TOP: SYNTH_FILES when set, else the file list that names
 # it as its top, else the whole rtl/ collection
