@@ -116,8 +116,8 @@ module pmd_kbest
       link_hdr_valid[DEPTH] <= accept;
       engine_count          <= engine_count + ENGINE_W'(accept);
       for (int lane = 0; lane < LANES; lane++) begin
-        link_start[DEPTH][lane] <= accept && 32'(engine_count) % LANES == lane;
-        link_valid[DEPTH][lane] <= accept && 32'(engine_count) % LANES == lane;
+        link_start[DEPTH][lane] <= accept && (32'(engine_count) & (LANES - 1)) == lane;
+        link_valid[DEPTH][lane] <= accept && (32'(engine_count) & (LANES - 1)) == lane;
       end
     end
   end

@@ -200,7 +200,7 @@ module pmd_lmmse_llr
       level_below[k] = SCALED_W'(LEVEL_HALF) - SCALED_W'(s1_multiple[k]);
     end
     levels = pam_levels(ctx_modulation[stage_slot[1].tag.ctx]);
-    half   = levels / 2;
+    half   = levels >> 1;
     for (int m = 0; m < PAM_MAX; m++) begin
       if (m < half) begin
         level[m] = LEVEL_W'(level_below[half-1-m] >>> LEVEL_FRAC);

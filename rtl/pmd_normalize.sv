@@ -137,9 +137,9 @@ module pmd_normalize #(
   always_ff @(posedge clk) begin
     if (capture_enable) begin
       for (int lane = 0; lane < 2; lane++) begin
-        bank_re[(32'(capture_beat) % LANES)*2+lane][32'(capture_beat)>>LANE_SHIFT] <=
+        bank_re[(32'(capture_beat) & (LANES - 1))*2+lane][32'(capture_beat)>>LANE_SHIFT] <=
             capture_data[32*lane+:IQ_W];
-        bank_im[(32'(capture_beat) % LANES)*2+lane][32'(capture_beat)>>LANE_SHIFT] <=
+        bank_im[(32'(capture_beat) & (LANES - 1))*2+lane][32'(capture_beat)>>LANE_SHIFT] <=
             capture_data[32*lane+16+:IQ_W];
       end
     end
