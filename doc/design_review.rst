@@ -55,7 +55,7 @@ Architecture review
      - medium
      - Size from the slowest issue-to-drain latency over the fastest interval, plus
        credit return and output slack.
-     - ``test_top_hs[throughput_kbest8]``, ``[throughput_64qam]``, ``[throughput_kbest16]``; K=16 K-best followed by LMMSE at full rate not yet covered
+     - ``test_top_hs[throughput_kbest8]``, ``[throughput_64qam]``, ``[throughput_kbest16]`` and ``[throughput_kbest16_then_lmmse]`` (an LMMSE job at 4 cycles per RE straight after a K=16 job)
    * - DR6
      - A queued job that is aborted or rejected leaves the queue while its packets still
        arrive, so the next job's groups are taken as malformed.

@@ -978,6 +978,35 @@ async def throughput_kbest16(dut):
     await throughput(dut, 1, det_mode=FORCE_KBEST, k=16, target=2 * TARGET_CYCLES_PER_RE)
 
 
+@cocotb.test()
+async def throughput_kbest16_then_lmmse(dut):
+    """A K=16 K-best job straight before an LMMSE job at the smallest group size (DR5)."""
+    env = await start(dut)
+    slow = descriptor(env, layers=4, modulation=1, det_mode=FORCE_KBEST, k=16, group_rbs=1, group_count=16)
+    fast = descriptor(env, layers=4, modulation=2, det_mode=FORCE_LMMSE, group_rbs=1, group_count=THROUGHPUT_GROUPS)
+
+    async def body():
+        slow_groups = draw_job(env.rng, slow)
+        fast_groups = draw_job(env.rng, fast)
+        await env.submit(slow)
+        await env.submit(fast)
+        env.send_job(slow, slow_groups)
+        env.send_job(fast, fast_groups)
+        await env.wait_frames()
+
+        # Rate of the LMMSE job between its first and last status beats
+        ends = [end for _, end in env.frame_times][slow.group_count:]
+        steady = (ends[-1] - ends[0]) / (12 * (THROUGHPUT_GROUPS - 1))
+        dut._log.info(
+            "LMMSE job after a K=16 job: %.3f cycles per RE from its first to its last status beat (target %.1f)",
+            steady, TARGET_CYCLES_PER_RE,
+        )  # fmt: skip
+        await env.drain()
+        assert steady <= TARGET_CYCLES_PER_RE, f"{steady:.3f} cycles per RE, target {TARGET_CYCLES_PER_RE}"
+
+    await env.run(body(), 40 * (THROUGHPUT_GROUPS + 16) * 48)
+
+
 # Output backpressure
 
 
@@ -1106,6 +1135,7 @@ CASES = {
     "throughput_qpsk": None,
     "throughput_kbest8": None,
     "throughput_kbest16": None,
+    "throughput_kbest16_then_lmmse": None,
     "long_backpressure": None,
     "kbest_forced": None,
     "kbest_k_sequence": None,

@@ -81,6 +81,7 @@ Each figure names the command that measured it. Targets are the requirements'.
 | RE rate, LMMSE, 4 layers, 12-RE groups, 64-QAM and QPSK | 4 cycles per RE | 4.000 | `make test` (`test_top_hs[throughput_64qam]`, `[throughput_qpsk]`) |
 | RE rate, K-best K=8, 64-QAM | 4 cycles per RE | 4.000 | `make test` (`test_top_hs[throughput_kbest8]`) |
 | RE rate, K-best K=16, 16-QAM | 8 cycles per RE | 8.000 | `make test` (`test_top_hs[throughput_kbest16]`) |
+| RE rate of an LMMSE job straight after a K=16 job | 4 cycles per RE | 4 or less (asserted) | `make test` (`test_top_hs[throughput_kbest16_then_lmmse]`) |
 | LLRs of `pmd_top_hs` against the fixed-point model | equal | equal in every top-level case | `make test` (`test_top_hs`) |
 | BER gap to float64 max-log at 1e-3, 4x4, 3 modulations, 2 detectors, 3 channels | 0.3 dB | -0.07 to +0.07 dB | `make accuracy ACCURACY_ARGS="--build hs"` |
 | The same for the 8x8 model | 0.3 dB | -0.05 to +0.19 dB | `make accuracy ACCURACY_ARGS="--build cpe --no-ml"` |
@@ -128,12 +129,10 @@ The test suite passes with these items open. Each has its reason.
 8. The accuracy study compares hard decisions only, so it cannot see an error in LLR
    magnitudes. LLR scale agreement of both detectors with the float max-log model (DR3) is
    not tested; LLR values are tested bit for bit against the fixed-point model.
-9. A K=16 K-best group followed by LMMSE groups at full rate (DR5) is not measured. The
-   packer's estimate is that this needs about 96 reorder-buffer entries against 64.
-10. The K-best sorter engine of an RE is implied by the RE issue's intervals and not
+9. The K-best sorter engine of an RE is implied by the RE issue's intervals and not
     carried in the tag. Only the engine-busy assertion in the K-best checker would see a
     mismatch.
-11. With random initial state the bound checkers can fire at time zero, before reset. The
+10. With random initial state the bound checkers can fire at time zero, before reset. The
     top-level testbench holds reset from time zero.
-12. A table write racing with a group that reads it, and a completion push and pop in one
+11. A table write racing with a group that reads it, and a completion push and pop in one
     cycle, are not tested at the top level.
