@@ -98,7 +98,7 @@ Synthesis of single units through their test wrappers, before placement:
 | `pmd_rinv` | 96k | +385 ps | `make synth SYNTH_TOP=pmd_rinv_tb` |
 | `pmd_mve` | 73k | +542 ps | `make synth SYNTH_TOP=pmd_mve_tb` |
 | `pmd_kbest_level` (one of eight levels) | 160k | +568 ps | `make synth SYNTH_TOP=pmd_kbest_level` |
-| `pmd_qrd` | QRD_CELLS | QRD_SLACK | `make synth SYNTH_TOP=pmd_qrd_tb` |
+| `pmd_qrd` | 483k | +487 ps | `make synth SYNTH_TOP=pmd_qrd_tb SYNTH_MEMORY_MAX_BITS=8192` |
 
 Each run names the unit's sources and its test wrapper in `SYNTH_FILES`. The whole handset
 top has not been synthesized or laid out (see the known issues).
@@ -122,7 +122,7 @@ The test suite passes with these items open. Each has its reason.
    ASAP7 fakeram and fakeregfile macros is not written.
 5. Area is far above the review's estimate: one K-best level is 160k cells after synthesis,
    so the eight handset levels are estimated above one million cells, and the QRD is
-   QRD_CELLS cells with its arrays in flops.
+   483k cells with its arrays in flops.
 6. `make coverage` has not been run, so the 90 % line and branch target is not shown, and
    coverage is not part of CI.
 7. MUTANT_LINE
