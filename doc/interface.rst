@@ -348,6 +348,23 @@ abort of a job that is already aborted, or of an ID held only by placeholders, i
 found. An abort that takes effect completes the job ABORTED even when its last group was
 OK, and it wins over a job start in the same cycle.
 
+An abort of a running job acts on ingest, the RE issue and the packer in the second cycle
+after the write completes. Beats offered on the LLR stream before then leave unchanged, so
+a group whose status beat is offered by then keeps its status and all its data beats. A
+status beat that is queued behind the offered beat at that point leaves as an ABORTED
+beat.
+
+When ingest is still reading the aborted job, its input ends at once. A packet of the job
+that is being read is dropped up to its ``tlast`` without a fault, and so is a group that
+has been read but not yet handed on to take a context. A group that is waiting for a
+context gets one and sends its ABORTED status beat in order. No group of such a job carries
+the job's last group index, so the job completes once its input has ended and none of its
+groups holds a context, which also covers a job that holds no context at all. Ingest then
+starts the next job, and later packets of the aborted job are STRAY.
+
+The REs of the job that were issued before the abort still pass through the detectors, and
+their LLRs are dropped in the packer.
+
 CPE DMA
 ~~~~~~~
 
@@ -443,7 +460,8 @@ IRQ_STATUS and IRQ_ENABLE, bit by bit, registered, and it is low from the first 
 reset.
 
 The statistics counters wrap, and STAT_CLEAR wins over an increment in the same cycle.
-STAT_RES counts the REs of every group whose status beat left, MALFORMED groups included.
+STAT_RES counts the REs of every group whose status beat left, MALFORMED and ABORTED groups
+included.
 
 Thresholds are bytes in the selection metric's format (unsigned, 3 fraction bits). Each
 modulation has eight bucket bytes. A group is detected by LMMSE in automatic mode when its

@@ -57,6 +57,11 @@ module pmd_core
       .rst_n(rst_n)
   );
 
+  pmd_abort_if abort_bus (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
   pmd_table_if tables (
       .clk  (clk),
       .rst_n(rst_n)
@@ -213,12 +218,13 @@ module pmd_core
       .NT_MAX(NT_MAX),
       .CPE   (CPE)
   ) u_job_queue (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .ctrl  (ctrl),
-      .job   (job),
-      .status(status),
-      .fault (fault_queue)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .ctrl     (ctrl),
+      .job      (job),
+      .abort_bus(abort_bus),
+      .status   (status),
+      .fault    (fault_queue)
   );
 
   // Ingest and RE issue
@@ -251,6 +257,7 @@ module pmd_core
       .info       (info),
       .param      (param),
       .release_bus(release_bus),
+      .abort_bus  (abort_bus),
       .re         (re_issued),
       .fault      (fault_issue)
   );
@@ -374,7 +381,8 @@ module pmd_core
       .param      (param),
       .llr        (llr),
       .status     (status),
-      .release_bus(release_bus)
+      .release_bus(release_bus),
+      .abort_bus  (abort_bus)
   );
 
 endmodule

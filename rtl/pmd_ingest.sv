@@ -64,6 +64,10 @@ module pmd_ingest #(
   logic          [GROUP_IDX_W-1:0] expected_group;
   logic                            job_last_group;
   logic                            start_fire;
+  logic                            abort_hit;
+  logic                            abort_cut;
+  logic                            ending;
+  logic                            end_done;
 
   // Current group
   logic                            group_open;
@@ -201,7 +205,7 @@ module pmd_ingest #(
 
   // Drop stray packets and decide the expected group
   always_comb begin
-    expecting = job_active && !group_open;
+    expecting = job_active && !group_open && !ending && !abort_hit;
 
     ch_stray_drop = expecting && (ch_state == STREAM_HEAD) && ch_head_valid &&
         (ch_class == CLASS_STRAY) && fault_room;
@@ -219,8 +223,10 @@ module pmd_ingest #(
 
   // Read payloads, keeping the channel bank until the normalizer has taken it
   always_comb begin
-    ch_payload_take = (ch_state == STREAM_PAYLOAD) && ch_head_valid && !bank_busy && fault_room;
-    re_payload_take = (re_state == STREAM_PAYLOAD) && re_head_valid && re_space && fault_room;
+    ch_payload_take = (ch_state == STREAM_PAYLOAD) && ch_head_valid && !bank_busy && fault_room &&
+        !abort_cut;
+    re_payload_take = (re_state == STREAM_PAYLOAD) && re_head_valid && re_space && fault_room &&
+        !abort_cut;
     ch_drop_take = (ch_state == STREAM_DROP) && ch_head_valid;
     re_drop_take = (re_state == STREAM_DROP) && re_head_valid;
     malformed_now = header_length_bad ||
@@ -237,6 +243,14 @@ module pmd_ingest #(
   assign record_valid = group_open && (ch_state != STREAM_PAYLOAD) && (re_state != STREAM_PAYLOAD);
   assign close = record_valid && record_ready;
 
+  // End an aborted job at once, unless its last group closes in this cycle
+  // A group still at the normalizer is let through to its context, so done
+  // waits for the normalizer to go idle.
+  assign abort_hit = job.abort_valid && job_active && !ending && job.abort_slot == job_slot &&
+      !(close && job_last_group);
+  assign abort_cut = abort_hit && group_open && !close;
+  assign end_done = ending && record_ready;
+
   // Take jobs, retiring placeholders at once
   assign job.start_ready = rst_n && !job_active;
   assign start_fire = job.start_valid && job.start_ready;
@@ -245,9 +259,12 @@ module pmd_ingest #(
     if (!rst_n) begin
       job_active     <= 1'b0;
       expected_group <= '0;
+      ending         <= 1'b0;
       job.done_valid <= 1'b0;
+      job.done_cut   <= 1'b0;
     end else begin
-      job.done_valid <= (start_fire && job.placeholder) || (close && job_last_group);
+      job.done_valid <= (start_fire && job.placeholder) || (close && job_last_group) || end_done;
+      job.done_cut   <= end_done;
       if (start_fire && !job.placeholder) begin
         job_active     <= 1'b1;
         expected_group <= '0;
@@ -257,13 +274,19 @@ module pmd_ingest #(
           job_active <= 1'b0;
         end
       end
+      if (abort_hit) begin
+        ending <= 1'b1;
+      end else if (end_done) begin
+        ending     <= 1'b0;
+        job_active <= 1'b0;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (start_fire) begin
       job.done_slot <= job.slot;
-    end else if (close) begin
+    end else if (close || end_done) begin
       job.done_slot <= job_slot;
     end
     if (start_fire && !job.placeholder) begin
@@ -309,6 +332,7 @@ module pmd_ingest #(
       group_open      <= 1'b0;
       group_malformed <= 1'b0;
     end else begin
+      // A cut group drops the rest of its packets like a malformed one
       ch_state <= stream_next(
           ch_state,
           ch_stray_drop,
@@ -318,7 +342,7 @@ module pmd_ingest #(
           ch_drop_take,
           ch_head_last,
           ch_final,
-          malformed_now
+          malformed_now || abort_cut
       );
       re_state <= stream_next(
           re_state,
@@ -329,13 +353,13 @@ module pmd_ingest #(
           re_drop_take,
           re_head_last,
           re_final,
-          malformed_now
+          malformed_now || abort_cut
       );
       if (decide) begin
         group_open      <= 1'b1;
         group_malformed <= ahead || header_length_bad;
       end else begin
-        if (close) begin
+        if (close || abort_cut) begin
           group_open <= 1'b0;
         end
         if (malformed_now) begin
@@ -402,6 +426,9 @@ module pmd_ingest #(
       write_pointer  <= '0;
       commit_pointer <= '0;
       re_lane        <= '0;
+    end else if (abort_cut) begin
+      re_lane       <= '0;
+      write_pointer <= commit_pointer;
     end else if (close) begin
       re_lane <= '0;
       if (group_malformed) begin
@@ -489,9 +516,8 @@ module pmd_ingest #(
   assign unused_header = ^{ch_header.reserved_hi, ch_header.reserved_lo, re_header.reserved_hi,
                            re_header.reserved_lo};
 
-  // Abort is not acted on by ingest in this build, and rob_free belongs to the RE issue
+  // A withdrawn offer needs no action here, and rob_free belongs to the RE issue
   logic unused_inputs;
-  assign unused_inputs = job.abort_valid ^ (^job.abort_slot) ^ job.start_withdraw ^
-      release_bus.rob_free;
+  assign unused_inputs = job.start_withdraw ^ release_bus.rob_free;
 
 endmodule

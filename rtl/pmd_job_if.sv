@@ -22,8 +22,12 @@ interface pmd_job_if (
   logic  [JOB_ID_W-1:0] pending_id     [SLOTS];
 
   // Input of a job finished or ended early
+  // done_cut marks an input ended by an abort. It is raised only once every
+  // group read of the job holds a context, and the queue then completes the job
+  // when no context of its slot is left, because no group carries job_last.
   logic                 done_valid;
   logic  [  SLOT_W-1:0] done_slot;
+  logic                 done_cut;
 
   // Abort of a job that ingest holds
   logic                 abort_valid;
@@ -41,7 +45,8 @@ interface pmd_job_if (
       output abort_slot,
       input start_ready,
       input done_valid,
-      input done_slot
+      input done_slot,
+      input done_cut
   );
 
   modport ingest(
@@ -56,7 +61,8 @@ interface pmd_job_if (
       input abort_slot,
       output start_ready,
       output done_valid,
-      output done_slot
+      output done_slot,
+      output done_cut
   );
 
   modport monitor(
@@ -71,7 +77,8 @@ interface pmd_job_if (
       input abort_valid,
       input abort_slot,
       input done_valid,
-      input done_slot
+      input done_slot,
+      input done_cut
   );
 
 endinterface

@@ -11,6 +11,7 @@ module pmd_job_queue
     input logic               rst_n,
           pmd_ctrl_if.queue   ctrl,
           pmd_job_if.queue    job,
+          pmd_abort_if.queue  abort_bus,
           pmd_status_if.sink  status,
           pmd_fault_if.source fault
 );
@@ -43,6 +44,7 @@ module pmd_job_queue
   logic        [        SLOTS-1:0] group_bus_error;
   logic        [GROUP_COUNT_W-1:0] bad_groups       [SLOTS];
   logic        [        SLOTS-1:0] at_ingest;
+  logic        [        SLOTS-1:0] input_cut;
 
   // Order pointers, one wrap bit above the slot index
   pointer_t                        alloc_ptr;
@@ -79,6 +81,7 @@ module pmd_job_queue
   logic        [        SLOTS-1:0] last_status;
   logic        [       SLOT_W-1:0] abort_slot;
   logic                            status_take;
+  logic        [        SLOTS-1:0] cut_drained;
 
   assign alloc_slot   = alloc_ptr[SLOT_W-1:0];
   assign start_slot   = start_ptr[SLOT_W-1:0];
@@ -175,6 +178,15 @@ module pmd_job_queue
   assign pop_take = ctrl.completion_pop && slot_recorded[release_slot];
   assign status_take = status.valid && slot_running[status.slot];
 
+  // Finish a job cut at ingest once its last context is freed
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      cut_drained[slot] = slot_running[slot] && input_cut[slot] && !abort_bus.slot_busy[slot];
+    end
+  end
+
+  assign abort_bus.job_aborted = aborted;
+
   // Build each slot's record
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
@@ -234,6 +246,7 @@ module pmd_job_queue
       group_aborted   <= '0;
       group_bus_error <= '0;
       at_ingest       <= '0;
+      input_cut       <= '0;
     end else begin
       for (int slot = 0; slot < SLOTS; slot++) begin
 
@@ -247,6 +260,7 @@ module pmd_job_queue
           group_aborted[slot]   <= 1'b0;
           group_bus_error[slot] <= 1'b0;
           bad_groups[slot]      <= '0;
+          input_cut[slot]       <= 1'b0;
         end
 
         // Start or abort a queued job
@@ -275,6 +289,12 @@ module pmd_job_queue
         // Track the job at ingest
         if (job.done_valid && job.done_slot == SLOT_W'(slot)) begin
           at_ingest[slot] <= 1'b0;
+        end
+        if (job.done_valid && job.done_cut && job.done_slot == SLOT_W'(slot)) begin
+          input_cut[slot] <= 1'b1;
+        end
+        if (cut_drained[slot]) begin
+          state[slot] <= SLOT_FINISHED;
         end
 
         // Push and release records

@@ -15,7 +15,8 @@ module pmd_pack
 
     pmd_axis_if.source    llr,
     pmd_status_if.source  status,
-    pmd_release_if.source release_bus
+    pmd_release_if.source release_bus,
+    pmd_abort_if.pack     abort_bus
 );
 
   localparam int unsigned LAYER_W = (NT_MAX > 1) ? $clog2(NT_MAX) : 1;
@@ -50,6 +51,10 @@ module pmd_pack
   logic                            ctx_rank_deficient [    CTX];
   logic                            ctx_recip_sat      [    CTX];
 
+  // REs the issue gave each context
+  logic       [           CTX-1:0] ctx_issue_done;
+  logic       [    RE_COUNT_W-1:0] ctx_issued         [    CTX];
+
   // Converters
   logic       [         CTX_W-1:0] lookup_ctx         [SOURCES];
   logic       [       SOURCES-1:0] write_valid;
@@ -73,6 +78,7 @@ module pmd_pack
   logic       [         CTX_W-1:0] free_ctx;
   logic                            free_now;
   grp_flags_t                      drain_flags;
+  logic       [         CTX_W-1:0] tail_ctx;
 
   // Copy group information at allocation
   always_ff @(posedge clk) begin
@@ -105,6 +111,38 @@ module pmd_pack
       ctx_kbest[param.ctx]          <= param.kbest;
       ctx_rank_deficient[param.ctx] <= param.rank_deficient;
       ctx_recip_sat[param.ctx]      <= param.recip_sat;
+    end
+  end
+
+  // Note where the RE issue left each context
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ctx_issue_done <= '0;
+    end else begin
+      if (info.valid) begin
+        ctx_issue_done[info.ctx] <= 1'b0;
+      end
+      if (abort_bus.issue_end_valid) begin
+        ctx_issue_done[abort_bus.issue_end_ctx] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (abort_bus.issue_end_valid) begin
+      ctx_issued[abort_bus.issue_end_ctx] <= abort_bus.issue_end_count;
+    end
+  end
+
+  // Report the slots that still hold a context
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      abort_bus.slot_busy[slot] = 1'b0;
+      for (int ctx = 0; ctx < CTX; ctx++) begin
+        if (ctx_held[ctx] && ctx_slot[ctx] == SLOT_W'(slot)) begin
+          abort_bus.slot_busy[slot] = 1'b1;
+        end
+      end
     end
   end
 
@@ -233,13 +271,17 @@ module pmd_pack
       .group_exponent       (ctx_exponent[drain_ctx]),
       .group_input_sat_count(ctx_input_sat_count[drain_ctx]),
       .group_flags          (drain_flags),
+      .group_aborted        (abort_bus.job_aborted[ctx_slot[drain_ctx]]),
+      .group_issue_done     (ctx_issue_done[drain_ctx]),
+      .group_issued         (ctx_issued[drain_ctx]),
       .free_ctx             (free_ctx),
       .free_now             (free_now),
       .free_slot            (ctx_slot[free_ctx]),
       .free_job_last        (ctx_job_last[free_ctx]),
       .free_kbest           (ctx_kbest[free_ctx]),
-      .free_malformed       (ctx_malformed[free_ctx]),
       .free_re_count        (ctx_re_count[free_ctx]),
+      .tail_ctx             (tail_ctx),
+      .tail_aborted         (abort_bus.job_aborted[ctx_slot[tail_ctx]]),
       .read_enable          (rob_read),
       .read_seq             (rob_read_seq),
       .entry_ready          (rob_ready[rob_read_seq]),

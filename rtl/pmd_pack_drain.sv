@@ -22,6 +22,9 @@ module pmd_pack_drain
     input  logic       [      EXP_W-1:0] group_exponent,
     input  logic       [   IN_SAT_W-1:0] group_input_sat_count,
     input  grp_flags_t                   group_flags,
+    input  logic                         group_aborted,
+    input  logic                         group_issue_done,
+    input  logic       [ RE_COUNT_W-1:0] group_issued,
 
     // Group whose status beat leaves next
     output logic [     CTX_W-1:0] free_ctx,
@@ -29,8 +32,11 @@ module pmd_pack_drain
     input  logic [    SLOT_W-1:0] free_slot,
     input  logic                  free_job_last,
     input  logic                  free_kbest,
-    input  logic                  free_malformed,
     input  logic [RE_COUNT_W-1:0] free_re_count,
+
+    // Status beat queued behind the one offered
+    output logic [CTX_W-1:0] tail_ctx,
+    input  logic             tail_aborted,
 
     // Reorder buffer read port
     output logic                      read_enable,
@@ -98,18 +104,38 @@ module pmd_pack_drain
   logic                          fetch;
   status_word_t                  status_word;
 
+  // Aborted group
+  logic                          cut;
+  logic                          cut_ready;
+  logic         [RE_COUNT_W-1:0] reads_left;
+
+  // Queued beats
+  beat_t                         head;
+  status_word_t                  tail_word;
+  logic                          tail_rewrite;
+  grp_code_e                     sent_code;
+
+  // Drain an aborted group without output
+  // Its REs already issued still arrive at the reorder buffer, so exactly
+  // those are read and dropped before its status beat, to keep the read
+  // sequence and the credits in step.
+  assign cut = group_active && group_aborted;
+  assign cut_ready = group_zero || group_issue_done;
+  assign reads_left = group_zero ? '0 : group_issued - (group_re_count - fetch_left);
+
   // Decide this cycle's emit, append and fetch
   assign appends_done = append_left == '0;
   assign start = !group_active && group_held;
   assign fifo_space = fifo_count < 2'(FIFO_DEPTH);
-  assign data_emit = group_active && fifo_space &&
+  assign data_emit = group_active && !cut && fifo_space &&
       (acc_fill >= FILL_W'(BEAT_BYTES) || (appends_done && acc_fill != '0));
-  assign status_emit = group_active && fifo_space && appends_done && acc_fill == '0;
+  assign status_emit = group_active && fifo_space &&
+      (cut ? (cut_ready && reads_left == '0 && !pending_valid) : (appends_done && acc_fill == '0));
   assign fill_after_emit = !data_emit ? acc_fill :
       (acc_fill >= FILL_W'(BEAT_BYTES)) ? acc_fill - FILL_W'(BEAT_BYTES) : '0;
-  assign take = pending_valid && fill_after_emit < FILL_W'(BEAT_BYTES);
-  assign fetch = group_active && fetch_left != '0 && (!pending_valid || take) &&
-      (group_zero || entry_ready);
+  assign take = pending_valid && (cut || fill_after_emit < FILL_W'(BEAT_BYTES));
+  assign fetch = group_active && (!pending_valid || take) && (group_zero || entry_ready) &&
+      (cut ? (cut_ready && reads_left != '0) : (fetch_left != '0));
   assign read_enable = fetch && !group_zero;
   assign read_seq = drain_seq;
 
@@ -126,7 +152,7 @@ module pmd_pack_drain
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || cut) begin
       acc_fill <= '0;
     end else if (take) begin
       acc_fill <= fill_after_emit + FILL_W'(group_bytes);
@@ -136,7 +162,7 @@ module pmd_pack_drain
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || cut) begin
       acc_bytes <= '0;
     end else if (take) begin
       acc_bytes <= bytes_after_emit | (append_bytes << (LLR_W * fill_after_emit[OFFSET_W-1:0]));
@@ -216,7 +242,9 @@ module pmd_pack_drain
     status_word             = '0;
     status_word.job_id      = group_job_id;
     status_word.group_index = group_index;
-    if (group_zero) begin
+    if (cut) begin
+      status_word.code = GRP_ABORTED;
+    end else if (group_zero) begin
       status_word.code = GRP_MALFORMED;
     end else begin
       status_word.code             = GRP_OK;
@@ -238,9 +266,28 @@ module pmd_pack_drain
 
   assign fifo_pop = llr.tvalid && llr.tready;
 
+  // Turn a queued status beat of an aborted group into an ABORTED one
+  // Only the beat behind the offered one is changed, because an offered beat
+  // must stay stable until its handshake.
+  assign head = fifo[fifo_read_ptr];
+  assign tail_ctx = head.user ? free_ctx + 1'b1 : free_ctx;
+  assign tail_rewrite = fifo_count == 2'(FIFO_DEPTH) && fifo[!fifo_read_ptr].user && tail_aborted;
+
+  always_comb begin
+    tail_word                 = status_word_t'(fifo[!fifo_read_ptr].data);
+    tail_word.code            = GRP_ABORTED;
+    tail_word.flags           = '0;
+    tail_word.exponent        = '0;
+    tail_word.input_sat_count = '0;
+    tail_word.llr_sat_count   = '0;
+  end
+
   always_ff @(posedge clk) begin
     if (data_emit || status_emit) begin
       fifo[fifo_write_ptr] <= fifo_in;
+    end
+    if (tail_rewrite) begin
+      fifo[!fifo_read_ptr].data <= AXIS_W'(tail_word);
     end
   end
 
@@ -263,12 +310,13 @@ module pmd_pack_drain
   // Drive the stream. Valid is forced low while reset is asserted, because the
   // count register only clears at the first clock edge of the reset.
   assign llr.tvalid = rst_n && fifo_count != '0;
-  assign llr.tdata  = fifo[fifo_read_ptr].data;
-  assign llr.tlast  = fifo[fifo_read_ptr].last;
-  assign llr.tuser  = fifo[fifo_read_ptr].user;
+  assign llr.tdata  = head.data;
+  assign llr.tlast  = head.last;
+  assign llr.tuser  = head.user;
 
   // Release the context after its status beat has left
-  assign free_now   = fifo_pop && fifo[fifo_read_ptr].user;
+  assign free_now   = fifo_pop && head.user;
+  assign sent_code  = grp_code_e'(head.data[3:0]);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -289,9 +337,9 @@ module pmd_pack_drain
   always_ff @(posedge clk) begin
     if (free_now) begin
       status.slot     <= free_slot;
-      status.code     <= free_malformed ? GRP_MALFORMED : GRP_OK;
+      status.code     <= sent_code;
       status.job_last <= free_job_last;
-      status.kbest    <= free_kbest && !free_malformed;
+      status.kbest    <= free_kbest && sent_code == GRP_OK;
       status.re_count <= free_re_count;
     end
   end

@@ -15,6 +15,7 @@ module pmd_re_issue #(
     pmd_grp_info_if.sink  info,
     pmd_grp_param_if.sink param,
     pmd_release_if.sink   release_bus,
+    pmd_abort_if.issue    abort_bus,
     pmd_re_if.source      re,
     pmd_fault_if.source   fault
 );
@@ -39,6 +40,7 @@ module pmd_re_issue #(
   logic        [      SHIFT_W-1:0] shift          [  CTX];
   logic        [     JOB_ID_W-1:0] job_id         [  CTX];
   logic        [  GROUP_IDX_W-1:0] group_index    [  CTX];
+  logic        [       SLOT_W-1:0] slot           [  CTX];
 
   // Issue state
   logic        [        CTX_W-1:0] current;
@@ -50,6 +52,8 @@ module pmd_re_issue #(
   logic        [        ROB_W-1:0] seq;
   logic        [       RE_BUF_W:0] read_pointer;
   logic                            skip;
+  logic                            aborted;
+  logic                            cut;
   logic                            issue;
   logic                            last;
   logic                            finish;
@@ -112,6 +116,7 @@ module pmd_re_issue #(
       slow[info.ctx]        <= 32'(info.k) > K_FAST_MAX;
       job_id[info.ctx]      <= info.job_id;
       group_index[info.ctx] <= info.group_index;
+      slot[info.ctx]        <= info.slot;
     end
     if (param.valid) begin
       kbest[param.ctx] <= param.kbest;
@@ -136,9 +141,15 @@ module pmd_re_issue #(
   // Issue the current group's REs, skipping a malformed group
   assign skip = held[current] && malformed[current];
   assign issue = held[current] && !malformed[current] && ready[current] && (gap == '0) &&
-      (outstanding < OUTSTANDING_W'(ROB_DEPTH)) && !draining;
+      (outstanding < OUTSTANDING_W'(ROB_DEPTH)) && !draining && !aborted;
   assign last = re_index == re_count[current] - 1'b1;
-  assign finish = skip || (issue && last);
+  assign finish = skip || cut || (issue && last);
+
+  // Cut an aborted group short
+  // The cut waits for the group's parameters, so that no parameter broadcast
+  // can arrive for a context after it has been freed and allocated again.
+  assign aborted = abort_bus.job_aborted[slot[current]];
+  assign cut = held[current] && !malformed[current] && ready[current] && aborted;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -165,6 +176,26 @@ module pmd_re_issue #(
       end else if (gap != '0) begin
         gap <= gap - 1'b1;
       end
+      if (cut) begin
+        read_pointer <= read_pointer + (RE_BUF_W + 1)'(re_count[current] - re_index);
+      end
+    end
+  end
+
+  // Tell the packer how many REs each group was given
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      abort_bus.issue_end_valid <= 1'b0;
+    end else begin
+      abort_bus.issue_end_valid <= finish;
+    end
+    abort_bus.issue_end_ctx <= current;
+    if (skip) begin
+      abort_bus.issue_end_count <= '0;
+    end else if (cut) begin
+      abort_bus.issue_end_count <= re_index;
+    end else begin
+      abort_bus.issue_end_count <= re_count[current];
     end
   end
 

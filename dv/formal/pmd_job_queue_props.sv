@@ -15,6 +15,8 @@ module pmd_job_queue_props
     input logic                                  start_ready,
     input logic                                  done_valid,
     input logic [    SLOT_W-1:0]                 done_slot,
+    input logic                                  done_cut,
+    input logic [     SLOTS-1:0]                 slot_busy,
     input logic                                  status_valid,
     input logic [    SLOT_W-1:0]                 status_slot,
     input logic [           3:0]                 status_code,
@@ -37,6 +39,10 @@ module pmd_job_queue_props
       .clk  (clk),
       .rst_n(rst_n)
   );
+  pmd_abort_if u_abort (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
   pmd_status_if u_status (
       .clk  (clk),
       .rst_n(rst_n)
@@ -55,6 +61,8 @@ module pmd_job_queue_props
   assign u_job.start_ready     = start_ready;
   assign u_job.done_valid      = done_valid;
   assign u_job.done_slot       = done_slot;
+  assign u_job.done_cut        = done_cut;
+  assign u_abort.slot_busy     = slot_busy;
   assign u_status.valid        = status_valid;
   assign u_status.slot         = status_slot;
   assign u_status.code         = grp_code_e'(status_code);
@@ -67,12 +75,13 @@ module pmd_job_queue_props
       .NT_MAX(NT_MAX),
       .CPE   (CPE)
   ) u_job_queue (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .ctrl  (u_ctrl.queue),
-      .job   (u_job.queue),
-      .status(u_status.sink),
-      .fault (u_fault.source)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .ctrl     (u_ctrl.queue),
+      .job      (u_job.queue),
+      .abort_bus(u_abort.queue),
+      .status   (u_status.sink),
+      .fault    (u_fault.source)
   );
 
   pmd_job_queue_checker #(
@@ -106,6 +115,10 @@ module pmd_job_queue_props
       .status_slot      (u_status.slot),
       .status_code      (u_status.code),
       .status_job_last  (u_status.job_last),
+      .done_valid       (u_job.done_valid),
+      .done_slot        (u_job.done_slot),
+      .done_cut         (u_job.done_cut),
+      .context_held     (u_abort.slot_busy),
       .fault_valid      (u_fault.valid),
       .fault_code       (u_fault.code),
       .fault_job_id     (u_fault.job_id),
@@ -184,6 +197,10 @@ module pmd_job_queue_props
         lemma_ok &= u_job_queue.group_aborted[slot] == u_checker.pend[position].group_aborted;
         lemma_ok &= u_job_queue.group_bus_error[slot] == u_checker.pend[position].bus_error;
         lemma_ok &= u_job_queue.bad_groups[slot] == u_checker.pend[position].bad;
+        lemma_ok &= u_job_queue.input_cut[slot] == u_checker.pend[position].cut;
+        if (u_checker.pend[position].cut) begin
+          lemma_ok &= u_checker.pend[position].started && u_checker.pend[position].aborted;
+        end
         if (u_checker.pend[position].rejected || u_checker.pend[position].queued_abort) begin
           lemma_ok &= u_job_queue.slot_placeholder[slot];
           lemma_ok &= !u_checker.pend[position].started && !u_checker.pend[position].aborted;

@@ -33,6 +33,10 @@ module pmd_job_queue_checker
     input  logic        [    SLOT_W-1:0]                 status_slot,
     input  grp_code_e                                    status_code,
     input  logic                                         status_job_last,
+    input  logic                                         done_valid,
+    input  logic        [    SLOT_W-1:0]                 done_slot,
+    input  logic                                         done_cut,
+    input  logic        [     SLOTS-1:0]                 context_held,
     input  logic                                         fault_valid,
     input  fault_code_e                                  fault_code,
     input  logic        [  JOB_ID_W-1:0]                 fault_job_id,
@@ -51,6 +55,7 @@ module pmd_job_queue_checker
     logic [SLOT_W-1:0]        slot;
     logic                     finished;
     logic                     aborted;
+    logic                     cut;
     logic                     malformed;
     logic                     group_aborted;
     logic                     bus_error;
@@ -79,6 +84,7 @@ module pmd_job_queue_checker
   logic        [    SLOT_W:0] queued_count;
   logic        [    SLOT_W:0] running_count;
   logic                       status_known;
+  logic                       cut_known;
   logic                       slot_busy;
   logic                       start_take;
   logic                       pop_take;
@@ -182,6 +188,7 @@ module pmd_job_queue_checker
     queued_count  = '0;
     running_count = '0;
     status_known  = 1'b0;
+    cut_known     = 1'b0;
     slot_busy     = 1'b0;
     for (int index = SLOTS - 1; index >= 0; index--) begin
       if (index < 32'(pend_count) && !pend[index].rejected && !pend[index].queued_abort) begin
@@ -193,6 +200,9 @@ module pmd_job_queue_checker
         end else if (!pend[index].finished) begin
           running_count = running_count + 1'b1;
           if (status_valid && status_slot == pend[index].slot) status_known = 1'b1;
+          if (done_slot == pend[index].slot && pend[index].aborted && !pend[index].cut) begin
+            cut_known = 1'b1;
+          end
           if (start_slot == pend[index].slot) slot_busy = 1'b1;
         end
         if (abort_pending && pend[index].id == abort_pending_id &&
@@ -231,6 +241,15 @@ module pmd_job_queue_checker
           if (status_code == GRP_ABORTED) pend_next[index].group_aborted = 1'b1;
           if (status_code == GRP_BUS_ERROR) pend_next[index].bus_error = 1'b1;
           if (status_job_last) pend_next[index].finished = 1'b1;
+        end
+
+        // An input cut by an abort ends the job once its slot holds no context
+        if (done_valid && done_cut && pend[index].started && !pend[index].finished &&
+            done_slot == pend[index].slot) begin
+          pend_next[index].cut = 1'b1;
+        end
+        if (pend[index].cut && !pend[index].finished && !context_held[pend[index].slot]) begin
+          pend_next[index].finished = 1'b1;
         end
       end
     end
@@ -321,9 +340,11 @@ module pmd_job_queue_checker
   assign fault_ok = fault_valid == fault_expected &&
       (!fault_valid || fault_code == fault_expected_code && fault_job_id == fault_expected_id);
 
-  // Legal stimulus: one APB access at a time, status only for running jobs
+  // Legal stimulus: one APB access at a time, status only for running jobs, an
+  // input cut only for a running job that was aborted
   assign env_legal = !(submit_valid && (abort_valid || abort_pending)) &&
-      !(abort_valid && abort_pending) && (!status_valid || status_known);
+      !(abort_valid && abort_pending) && (!status_valid || status_known) &&
+      (!(done_valid && done_cut) || cut_known);
 
   a_env_legal :
   assert property (@(posedge clk) !checking || env_legal)

@@ -21,6 +21,8 @@ bind pmd_pack pmd_pack_checker #(
     .llr_tuser     (llr.tuser),
     .status_valid  (status.valid),
     .status_code   (status.code),
+    .status_slot   (status.slot),
+    .job_aborted   (abort_bus.job_aborted),
     .ctx_free      (release_bus.ctx_free),
     .rob_free      (release_bus.rob_free),
     .ctx_held      (ctx_held),

@@ -23,6 +23,8 @@ module pmd_pack_checker
     input logic                      llr_tuser,
     input logic                      status_valid,
     input grp_code_e                 status_code,
+    input logic      [   SLOT_W-1:0] status_slot,
+    input logic      [    SLOTS-1:0] job_aborted,
     input logic                      ctx_free,
     input logic                      rob_free,
     input logic      [      CTX-1:0] ctx_held,
@@ -139,8 +141,18 @@ module pmd_pack_checker
   else $error("status pulse and context release differ");
 
   a_status_code :
-  assert property (status_valid |-> status_code inside {GRP_OK, GRP_MALFORMED})
+  assert property (status_valid |-> status_code inside {GRP_OK, GRP_MALFORMED, GRP_ABORTED})
   else $error("status code %0d from the packer", status_code);
+
+  // ABORTED only for aborted jobs, and with nothing but its identity
+  a_aborted_of_aborted_job :
+  assert property (status_valid && status_code == GRP_ABORTED |-> job_aborted[status_slot])
+  else $error("ABORTED status for slot %0d, whose job was not aborted", status_slot);
+
+  a_aborted_beat_empty :
+  assert property (llr_tvalid && llr_tuser && llr_tdata[3:0] == 4'(GRP_ABORTED) |->
+      llr_tdata[15:4] == '0 && llr_tdata[63:40] == '0)
+  else $error("ABORTED status beat with flags or counts");
 
   a_status_after_beat :
   assert property (status_valid |-> $past(llr_tvalid && llr_tready && llr_tuser))
@@ -222,5 +234,8 @@ module pmd_pack_checker
 
   c_malformed_status :
   cover property (status_valid && status_code == GRP_MALFORMED);
+
+  c_aborted_status :
+  cover property (status_valid && status_code == GRP_ABORTED);
 
 endmodule

@@ -8,6 +8,7 @@ bind pmd_re_issue pmd_re_issue_checker #(
     .info_valid    (info.valid),
     .info_ctx      (info.ctx),
     .info_malformed(info.malformed),
+    .info_slot     (info.slot),
     .param_valid   (param.valid),
     .param_ctx     (param.ctx),
     .rob_free      (release_bus.rob_free),
@@ -16,6 +17,9 @@ bind pmd_re_issue pmd_re_issue_checker #(
     .re_last       (re.tag.last),
     .held          (held),
     .issue         (issue),
+    .cut           (cut),
+    .current       (current),
+    .job_aborted   (abort_bus.job_aborted),
     .read_pointer  (rebuf.read_pointer),
     .commit_pointer(rebuf.commit_pointer)
 );

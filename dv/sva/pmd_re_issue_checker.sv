@@ -7,12 +7,13 @@ module pmd_re_issue_checker #(
     input logic rst_n,
 
     // Broadcasts and releases
-    input logic                      info_valid,
-    input logic [pmd_pkg::CTX_W-1:0] info_ctx,
-    input logic                      info_malformed,
-    input logic                      param_valid,
-    input logic [pmd_pkg::CTX_W-1:0] param_ctx,
-    input logic                      rob_free,
+    input logic                       info_valid,
+    input logic [ pmd_pkg::CTX_W-1:0] info_ctx,
+    input logic                       info_malformed,
+    input logic [pmd_pkg::SLOT_W-1:0] info_slot,
+    input logic                       param_valid,
+    input logic [ pmd_pkg::CTX_W-1:0] param_ctx,
+    input logic                       rob_free,
 
     // Issued REs
     input logic                      re_valid,
@@ -20,6 +21,9 @@ module pmd_re_issue_checker #(
     input logic                      re_last,
     input logic [  pmd_pkg::CTX-1:0] held,
     input logic                      issue,
+    input logic                      cut,
+    input logic [pmd_pkg::CTX_W-1:0] current,
+    input logic [pmd_pkg::SLOTS-1:0] job_aborted,
 
     // RE buffer
     input logic [pmd_pkg::RE_BUF_W:0] read_pointer,
@@ -33,6 +37,7 @@ module pmd_re_issue_checker #(
   logic [CTX-1:0] allocated;
   logic [CTX-1:0] malformed;
   logic [CTX-1:0] parameters;
+  logic [SLOT_W-1:0] ctx_slot[CTX];
   logic [ROB_W:0] in_flight;
   logic [SINCE_W-1:0] since;
 
@@ -54,6 +59,10 @@ module pmd_re_issue_checker #(
         allocated[re_ctx]  <= 1'b0;
         parameters[re_ctx] <= 1'b0;
       end
+      if (cut) begin
+        allocated[current]  <= 1'b0;
+        parameters[current] <= 1'b0;
+      end
       if (info_valid && info_malformed) begin
         allocated[info_ctx] <= 1'b0;
       end else if (info_valid) begin
@@ -71,6 +80,7 @@ module pmd_re_issue_checker #(
     end
     if (info_valid) begin
       malformed[info_ctx] <= info_malformed;
+      ctx_slot[info_ctx]  <= info_slot;
     end
   end
 
@@ -97,6 +107,19 @@ module pmd_re_issue_checker #(
   assert property (info_valid |-> !held[info_ctx])
   else $error("context %0d broadcast while the issue still holds it", info_ctx);
 
+  // Aborted groups get no further RE, and are let go only after their parameters
+  a_no_issue_aborted :
+  assert property (issue |-> !job_aborted[ctx_slot[current]])
+  else $error("RE of context %0d issued after its job was aborted", current);
+
+  a_cut_after_parameters :
+  assert property (cut |-> allocated[current] && parameters[current] &&
+      job_aborted[ctx_slot[current]])
+  else $error("context %0d cut before its parameters or without an abort", current);
+
+  c_cut :
+  cover property (cut);
+
   // Reorder-buffer credits
   a_credits :
   assert property (in_flight <= (ROB_W + 1)'(ROB_DEPTH))
@@ -110,6 +133,10 @@ module pmd_re_issue_checker #(
   a_read_committed :
   assert property (issue |-> commit_pointer != read_pointer)
   else $error("RE read beyond the committed groups");
+
+  a_read_behind_commit :
+  assert property ((commit_pointer - read_pointer) <= (RE_BUF_W + 1)'(RE_BUF_DEPTH))
+  else $error("RE buffer read pointer passed the committed groups");
 
   c_credits_exhausted :
   cover property (in_flight == (ROB_W + 1)'(ROB_DEPTH));

@@ -140,6 +140,10 @@ module pmd_ingest_tb #(
       .clk  (clk),
       .rst_n(rst_n)
   );
+  pmd_abort_if abort_bus (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
   pmd_release_if release_bus (
       .clk  (clk),
       .rst_n(rst_n)
@@ -195,6 +199,7 @@ module pmd_ingest_tb #(
       .info       (info.sink),
       .param      (param.sink),
       .release_bus(release_bus.sink),
+      .abort_bus  (abort_bus.issue),
       .re         (re_out.source),
       .fault      (issue_fault.source)
   );
@@ -236,22 +241,26 @@ module pmd_ingest_tb #(
     job.abort_valid = 1'b0;
     job.abort_slot  = '0;
   end
-  assign job_start_ready = job.start_ready;
-  assign job_done_valid  = job.done_valid;
-  assign job_done_slot   = job.done_slot;
+
+  // No job is aborted on this bench
+  assign abort_bus.job_aborted = '0;
+  assign abort_bus.slot_busy   = '0;
+  assign job_start_ready       = job.start_ready;
+  assign job_done_valid        = job.done_valid;
+  assign job_done_slot         = job.done_slot;
 
   // QRD side
-  assign qrd_valid       = qrd.valid;
-  assign qrd.ready       = qrd_ready;
-  assign qrd_ctx         = qrd.ctx;
-  assign qrd_job_id      = qrd.job_id;
-  assign qrd_group_index = qrd.group_index;
-  assign qrd_layers      = qrd.layers;
-  assign qrd_modulation  = qrd.modulation;
-  assign qrd_det_mode    = qrd.det_mode;
-  assign qrd_bank        = qrd.bank;
-  assign qrd_sigma_zero  = qrd.sigma_zero;
-  assign qrd_sigma_e     = qrd.sigma_e;
+  assign qrd_valid             = qrd.valid;
+  assign qrd.ready             = qrd_ready;
+  assign qrd_ctx               = qrd.ctx;
+  assign qrd_job_id            = qrd.job_id;
+  assign qrd_group_index       = qrd.group_index;
+  assign qrd_layers            = qrd.layers;
+  assign qrd_modulation        = qrd.modulation;
+  assign qrd_det_mode          = qrd.det_mode;
+  assign qrd_bank              = qrd.bank;
+  assign qrd_sigma_zero        = qrd.sigma_zero;
+  assign qrd_sigma_e           = qrd.sigma_e;
   for (genvar r = 0; r < NR; r++) begin : g_qrd_row
     for (genvar l = 0; l < NT_MAX; l++) begin : g_qrd_column
       assign qrd_h_re[QR_W*(r*NT_MAX+l)+:QR_W] = qrd.h_re[r][l];

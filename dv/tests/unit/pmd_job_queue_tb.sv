@@ -55,6 +55,10 @@ module pmd_job_queue_tb
       .clk  (clk),
       .rst_n(rst_n)
   );
+  pmd_abort_if u_abort (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
   pmd_status_if u_status (
       .clk  (clk),
       .rst_n(rst_n)
@@ -86,6 +90,8 @@ module pmd_job_queue_tb
   end
   assign u_job.done_valid  = done_valid;
   assign u_job.done_slot   = done_slot;
+  assign u_job.done_cut    = 1'b0;
+  assign u_abort.slot_busy = '0;
   assign job_abort_valid   = u_job.abort_valid;
   assign job_abort_slot    = u_job.abort_slot;
 
@@ -156,12 +162,13 @@ module pmd_job_queue_tb
       .NT_MAX(NT_MAX),
       .CPE   (CPE)
   ) u_job_queue (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .ctrl  (u_ctrl.queue),
-      .job   (u_job.queue),
-      .status(u_status.sink),
-      .fault (u_fault[0].source)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .ctrl     (u_ctrl.queue),
+      .job      (u_job.queue),
+      .abort_bus(u_abort.queue),
+      .status   (u_status.sink),
+      .fault    (u_fault[0].source)
   );
 
 endmodule

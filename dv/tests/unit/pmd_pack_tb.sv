@@ -175,6 +175,17 @@ module pmd_pack_tb
     end
   end
 
+  // No job is aborted on this bench
+  pmd_abort_if abort_bus (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  assign abort_bus.job_aborted     = '0;
+  assign abort_bus.issue_end_valid = 1'b0;
+  assign abort_bus.issue_end_ctx   = '0;
+  assign abort_bus.issue_end_count = '0;
+
   pmd_pack #(
       .NT_MAX(NT_MAX)
   ) u_pack (
@@ -186,7 +197,8 @@ module pmd_pack_tb
       .param      (param),
       .llr        (stream),
       .status     (status),
-      .release_bus(release_bus)
+      .release_bus(release_bus),
+      .abort_bus  (abort_bus)
   );
 
   // Flatten the outputs

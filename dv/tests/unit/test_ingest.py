@@ -23,6 +23,7 @@ GROUP_PERIOD = {"handset": 48, "cpe": 192}
 SOURCES = [
     "rtl/pmd_pkg.sv",
     "rtl/pmd_axis_if.sv",
+    "rtl/pmd_abort_if.sv",
     "rtl/pmd_job_if.sv",
     "rtl/pmd_qrd_in_if.sv",
     "rtl/pmd_grp_info_if.sv",

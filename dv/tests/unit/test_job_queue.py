@@ -756,6 +756,7 @@ def test_job_queue(cpe):
         sources=[
             "rtl/pmd_pkg.sv",
             "rtl/pmd_ctrl_if.sv",
+            "rtl/pmd_abort_if.sv",
             "rtl/pmd_job_if.sv",
             "rtl/pmd_table_if.sv",
             "rtl/pmd_ring_if.sv",

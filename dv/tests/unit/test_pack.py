@@ -530,6 +530,7 @@ def test_pack(build):
             "rtl/pmd_axis_if.sv",
             "rtl/pmd_status_if.sv",
             "rtl/pmd_release_if.sv",
+            "rtl/pmd_abort_if.sv",
             "rtl/pmd_ram_1r1w.sv",
             "rtl/pmd_pack_convert.sv",
             "rtl/pmd_pack_drain.sv",
