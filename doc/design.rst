@@ -49,6 +49,26 @@ output backpressure cost no throughput and cannot mix parameters (DR1).
 The number of contexts covers the group-path latency at the minimum group period. In the
 handset the QRD alone holds ten 48-cycle periods, so eight contexts were too few.
 
+Abort of a running job
+----------------------
+
+The job queue keeps one aborted bit per slot and sends it on ``pmd_abort_if`` to the RE
+issue and the packer, which compare it with the slot of each context. The bit is held until
+the slot takes a new descriptor, so a group that is allocated after the abort, from the
+normalizer, is caught as well. Ingest gets the abort as a pulse on ``pmd_job_if``.
+
+The RE issue stops at the first context of the aborted job and skips its remaining REs in
+the RE buffer. It waits for the group's parameters before it lets the context go, because a
+parameter broadcast that arrived after the context had been freed would overwrite the copy
+of the group that takes the context next. For every context it reports the number of REs
+issued, and the packer reads and drops exactly that many reorder-buffer entries of an
+aborted group, so the read sequence and the credits stay in step.
+
+A job whose input ingest ended early has no group with its last index. Ingest raises done
+with ``done_cut`` once the normalizer is idle, so every group it read holds a context by
+then, and the job queue finishes the job when the packer reports that its slot holds no
+context.
+
 Latencies and intervals
 -----------------------
 

@@ -124,7 +124,7 @@ Second review
      - high
      - Placeholders complete in order without waiting for any packet, packets whose ID is
        in no slot are dropped, and an ID held in a slot cannot be reused.
-     - ``test_top_hs[last_job_without_groups]``, ``[placeholders_then_submit]``; aborted last job not yet covered (``test_top_hs[abort_started_idle]`` is a known failure)
+     - ``test_top_hs[last_job_without_groups]``, ``[placeholders_then_submit]``, ``[abort_started_idle]``, ``[abort_all_then_clean]``
    * - SR3
      - The shared exponent taken from H alone lets sigma_e overflow in a deep fade, so a
        noise-only group is weighted as data.
@@ -144,4 +144,4 @@ Second review
      - high
      - Every group of an aborted job that holds a context sends one ABORTED status beat
        in order and frees its context. Groups not yet read send nothing.
-     - ``test_top_hs[abort_running]`` (known failure: abort of a running job is not built)
+     - ``test_top_hs[abort_running]``, ``[abort_all_then_clean]``

@@ -83,7 +83,8 @@ Case                                     Purpose
 ``queued_job_rejected``
 ``queued_job_aborted``,                  Abort (DR9, second review 5)
 ``abort_running``,
-``abort_started_idle``
+``abort_started_idle``,
+``abort_all_then_clean``
 ``fault_capture_latency``,               Every fault captured within 2,000 cycles (DR10)
 ``fault_capture_abort``
 ``reset_mid_traffic``                    Reset with traffic on every port, then an access and a

@@ -38,6 +38,10 @@ module pmd_re_issue_checker #(
   logic [CTX-1:0] malformed;
   logic [CTX-1:0] parameters;
   logic [SLOT_W-1:0] ctx_slot[CTX];
+
+  // Cut contexts, delayed past the three issue stages so that REs in flight still match
+  logic [2:0] cut_delay;
+  logic [CTX_W-1:0] cut_ctx_delay[3];
   logic [ROB_W:0] in_flight;
   logic [SINCE_W-1:0] since;
 
@@ -53,15 +57,17 @@ module pmd_re_issue_checker #(
       allocated  <= '0;
       parameters <= '0;
       in_flight  <= '0;
+      cut_delay  <= '0;
       since      <= SINCE_W'(RE_INTERVAL);
     end else begin
       if (re_valid && re_last) begin
         allocated[re_ctx]  <= 1'b0;
         parameters[re_ctx] <= 1'b0;
       end
-      if (cut) begin
-        allocated[current]  <= 1'b0;
-        parameters[current] <= 1'b0;
+      cut_delay <= {cut_delay[1:0], cut};
+      if (cut_delay[2]) begin
+        allocated[cut_ctx_delay[2]]  <= 1'b0;
+        parameters[cut_ctx_delay[2]] <= 1'b0;
       end
       if (info_valid && info_malformed) begin
         allocated[info_ctx] <= 1'b0;
@@ -82,6 +88,9 @@ module pmd_re_issue_checker #(
       malformed[info_ctx] <= info_malformed;
       ctx_slot[info_ctx]  <= info_slot;
     end
+    cut_ctx_delay[0] <= current;
+    cut_ctx_delay[1] <= cut_ctx_delay[0];
+    cut_ctx_delay[2] <= cut_ctx_delay[1];
   end
 
   // One RE per interval at most

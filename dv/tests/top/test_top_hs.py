@@ -541,6 +541,49 @@ async def abort_running(dut):
 
 
 @cocotb.test()
+async def abort_all_then_clean(dut):
+    # Abort a running K-best job and the job behind it, then change K
+    env = await start(dut, input_busy=0.1)
+
+    async def body():
+        env.watch_inputs()
+        env.sink.pause = True
+        running = descriptor(env, modulation=2, det_mode=FORCE_KBEST, k=16, group_count=5)
+        await env.start_job(running)
+        queued = descriptor(env, layers=2, det_mode=FORCE_KBEST, k=8, group_count=3)
+        await env.submit(queued)
+        while env.packets_in["re"] < running.group_count:
+            await RisingEdge(dut.clk)
+
+        # Let one group out and stall
+        env.sink.pause = False
+        while len(env.received) < 1:
+            await RisingEdge(dut.clk)
+        env.sink.pause = True
+        await env.cycles(10)
+        # Ingest has already started the job behind, which has no packet yet
+        dut._log.info("aborting waiting job %d and running job %d", queued.job_id, running.job_id)
+        await env.abort(queued.job_id, started=True)
+        await env.abort(running.job_id, started=True)
+        env.set_pauses(output_busy=0.3)
+        await env.wait_records(2)
+        await env.cycles(16)
+        seen, ends = env.unsettled_frames(running.job_id)
+        ended = sum(end <= env.abort_cycle for end in ends)
+        whole = env.model.settle_abort(running.job_id, seen, ended)
+        dut._log.info("job %d aborted: %d groups whole, %d closed ABORTED", running.job_id, whole, len(seen) - whole)
+
+        # A clean job with another K runs as if nothing happened
+        clean = descriptor(env, modulation=1, det_mode=FORCE_KBEST, k=4, group_count=3)
+        await env.start_job(clean)
+        await env.drain()
+        await env.check_registers(exact_first=(pk.FAULT_ABORTED, queued.job_id, 0))
+        dut._log.info("job %d after both aborts bit-exact", clean.job_id)
+
+    await env.run(body(), 40000)
+
+
+@cocotb.test()
 async def abort_started_idle(dut):
     # Ingest has started the job, but none of its packets has arrived
     env = await start(dut)
@@ -1098,6 +1141,7 @@ CASES = {
     "queued_job_rejected": None,
     "abort_running": None,
     "abort_started_idle": None,
+    "abort_all_then_clean": None,
     "fault_capture_latency": None,
     "fault_capture_abort": None,
     "reset_mid_traffic": None,
