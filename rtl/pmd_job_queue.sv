@@ -35,14 +35,14 @@ module pmd_job_queue
   localparam logic [GROUP_COUNT_W-1:0] BAD_GROUPS_MAX = '1;
 
   // Slot state
-  slot_state_e                     state            [SLOTS];
-  desc_t                           desc             [SLOTS];
+  slot_state_e                     state              [SLOTS];
+  desc_t                           desc               [SLOTS];
   logic        [        SLOTS-1:0] rejected;
   logic        [        SLOTS-1:0] aborted;
   logic        [        SLOTS-1:0] group_malformed;
   logic        [        SLOTS-1:0] group_aborted;
   logic        [        SLOTS-1:0] group_bus_error;
-  logic        [GROUP_COUNT_W-1:0] bad_groups       [SLOTS];
+  logic        [GROUP_COUNT_W-1:0] bad_groups         [SLOTS];
   logic        [        SLOTS-1:0] at_ingest;
   logic        [        SLOTS-1:0] input_cut;
 
@@ -63,8 +63,8 @@ module pmd_job_queue
   logic        [        SLOTS-1:0] slot_finished;
   logic        [        SLOTS-1:0] slot_placeholder;
   logic        [        SLOTS-1:0] slot_recorded;
-  logic        [     JOB_ID_W-1:0] slot_id          [SLOTS];
-  completion_t                     slot_record      [SLOTS];
+  logic        [     JOB_ID_W-1:0] slot_id            [SLOTS];
+  completion_t                     slot_record        [SLOTS];
 
   desc_t                           submit_desc;
   fault_code_e                     submit_fault;
@@ -76,6 +76,8 @@ module pmd_job_queue
   logic                            pop_take;
   logic                            abort_request;
   logic        [     JOB_ID_W-1:0] abort_request_id;
+  logic                            offer_request;
+  logic        [       SLOT_W-1:0] offer_request_slot;
   logic                            abort_offered;
   logic        [        SLOTS-1:0] abort_match;
   logic        [        SLOTS-1:0] last_status;
@@ -119,21 +121,27 @@ module pmd_job_queue
   // Hold an abort for a cycle
   // The packer reports a status beat in the cycle after its handshake, so an
   // abort is judged a cycle after its write. A job whose last beat left in the
-  // cycle of the write is then reported here and is not found.
+  // cycle of the write is then reported here and is not found, and so is one
+  // whose last beat was offered in that cycle.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      abort_request    <= 1'b0;
-      abort_request_id <= '0;
+      abort_request      <= 1'b0;
+      abort_request_id   <= '0;
+      offer_request      <= 1'b0;
+      offer_request_slot <= '0;
     end else begin
-      abort_request    <= ctrl.abort_valid;
-      abort_request_id <= ctrl.abort_id;
+      abort_request      <= ctrl.abort_valid;
+      abort_request_id   <= ctrl.abort_id;
+      offer_request      <= abort_bus.last_offered;
+      offer_request_slot <= abort_bus.last_offered_slot;
     end
   end
 
   // Find the job the abort names
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
-      last_status[slot] = status.valid && status.job_last && status.slot == SLOT_W'(slot);
+      last_status[slot] = (status.valid && status.job_last && status.slot == SLOT_W'(slot)) ||
+          (offer_request && offer_request_slot == SLOT_W'(slot));
       abort_match[slot] = abort_request && desc[slot].job_id == abort_request_id &&
           (slot_queued[slot] || (slot_running[slot] && !aborted[slot] && !last_status[slot]));
     end

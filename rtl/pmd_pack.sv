@@ -79,6 +79,7 @@ module pmd_pack
   logic                            free_now;
   grp_flags_t                      drain_flags;
   logic       [         CTX_W-1:0] tail_ctx;
+  logic                            status_offered;
 
   // Copy group information at allocation
   always_ff @(posedge clk) begin
@@ -145,6 +146,10 @@ module pmd_pack
       end
     end
   end
+
+  // Show the job queue a job's last status beat while it is offered
+  assign abort_bus.last_offered      = status_offered && ctx_job_last[free_ctx];
+  assign abort_bus.last_offered_slot = ctx_slot[free_ctx];
 
   // Hold a context from allocation until its status beat has left
   always_ff @(posedge clk) begin
@@ -281,6 +286,7 @@ module pmd_pack
       .free_kbest           (ctx_kbest[free_ctx]),
       .free_re_count        (ctx_re_count[free_ctx]),
       .tail_ctx             (tail_ctx),
+      .status_offered       (status_offered),
       .tail_aborted         (abort_bus.job_aborted[ctx_slot[tail_ctx]]),
       .read_enable          (rob_read),
       .read_seq             (rob_read_seq),

@@ -36,6 +36,7 @@ module pmd_pack_drain
 
     // Status beat queued behind the one offered
     output logic [CTX_W-1:0] tail_ctx,
+    output logic             status_offered,
     input  logic             tail_aborted,
 
     // Reorder buffer read port
@@ -310,13 +311,14 @@ module pmd_pack_drain
   // Drive the stream. Valid is forced low while reset is asserted, because the
   // count register only clears at the first clock edge of the reset.
   assign llr.tvalid = rst_n && fifo_count != '0;
-  assign llr.tdata  = head.data;
-  assign llr.tlast  = head.last;
-  assign llr.tuser  = head.user;
+  assign llr.tdata = head.data;
+  assign llr.tlast = head.last;
+  assign llr.tuser = head.user;
 
   // Release the context after its status beat has left
-  assign free_now   = fifo_pop && head.user;
-  assign sent_code  = grp_code_e'(head.data[3:0]);
+  assign free_now = fifo_pop && head.user;
+  assign status_offered = llr.tvalid && head.user;
+  assign sent_code = grp_code_e'(head.data[3:0]);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -17,6 +17,8 @@ module pmd_job_queue_props
     input logic [    SLOT_W-1:0]                 done_slot,
     input logic                                  done_cut,
     input logic [     SLOTS-1:0]                 slot_busy,
+    input logic                                  last_offered,
+    input logic [    SLOT_W-1:0]                 last_offered_slot,
     input logic                                  status_valid,
     input logic [    SLOT_W-1:0]                 status_slot,
     input logic [           3:0]                 status_code,
@@ -53,22 +55,24 @@ module pmd_job_queue_props
   );
 
   // Free stimulus
-  assign u_ctrl.submit_valid   = submit_valid;
-  assign u_ctrl.submit_image   = submit_image;
-  assign u_ctrl.abort_valid    = abort_valid;
-  assign u_ctrl.abort_id       = abort_id;
-  assign u_ctrl.completion_pop = completion_pop;
-  assign u_job.start_ready     = start_ready;
-  assign u_job.done_valid      = done_valid;
-  assign u_job.done_slot       = done_slot;
-  assign u_job.done_cut        = done_cut;
-  assign u_abort.slot_busy     = slot_busy;
-  assign u_status.valid        = status_valid;
-  assign u_status.slot         = status_slot;
-  assign u_status.code         = grp_code_e'(status_code);
-  assign u_status.job_last     = status_job_last;
-  assign u_status.kbest        = status_kbest;
-  assign u_status.re_count     = status_re_count;
+  assign u_ctrl.submit_valid       = submit_valid;
+  assign u_ctrl.submit_image       = submit_image;
+  assign u_ctrl.abort_valid        = abort_valid;
+  assign u_ctrl.abort_id           = abort_id;
+  assign u_ctrl.completion_pop     = completion_pop;
+  assign u_job.start_ready         = start_ready;
+  assign u_job.done_valid          = done_valid;
+  assign u_job.done_slot           = done_slot;
+  assign u_job.done_cut            = done_cut;
+  assign u_abort.slot_busy         = slot_busy;
+  assign u_abort.last_offered      = last_offered;
+  assign u_abort.last_offered_slot = last_offered_slot;
+  assign u_status.valid            = status_valid;
+  assign u_status.slot             = status_slot;
+  assign u_status.code             = grp_code_e'(status_code);
+  assign u_status.job_last         = status_job_last;
+  assign u_status.kbest            = status_kbest;
+  assign u_status.re_count         = status_re_count;
 
   pmd_job_queue #(
       .NR    (NR),
@@ -119,6 +123,8 @@ module pmd_job_queue_props
       .done_slot        (u_job.done_slot),
       .done_cut         (u_job.done_cut),
       .context_held     (u_abort.slot_busy),
+      .last_offered     (u_abort.last_offered),
+      .last_offered_slot(u_abort.last_offered_slot),
       .fault_valid      (u_fault.valid),
       .fault_code       (u_fault.code),
       .fault_job_id     (u_fault.job_id),
@@ -182,6 +188,8 @@ module pmd_job_queue_props
     lemma_ok     = start_offset <= pend_count && 32'(rec_count) + 32'(pend_count) <= SLOTS;
     lemma_ok &= u_job_queue.abort_request == u_checker.abort_pending;
     lemma_ok &= u_job_queue.abort_request_id == u_checker.abort_pending_id;
+    lemma_ok &= u_job_queue.offer_request == u_checker.offer_pending;
+    lemma_ok &= u_job_queue.offer_request_slot == u_checker.offer_pending_slot;
     for (int k = 0; k < SLOTS; k++) begin
       slot = SLOT_W'(u_job_queue.release_ptr + (SLOT_W + 1)'(k));
       if (k < 32'(rec_count)) begin

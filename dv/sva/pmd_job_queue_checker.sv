@@ -37,6 +37,8 @@ module pmd_job_queue_checker
     input  logic        [    SLOT_W-1:0]                 done_slot,
     input  logic                                         done_cut,
     input  logic        [     SLOTS-1:0]                 context_held,
+    input  logic                                         last_offered,
+    input  logic        [    SLOT_W-1:0]                 last_offered_slot,
     input  logic                                         fault_valid,
     input  fault_code_e                                  fault_code,
     input  logic        [  JOB_ID_W-1:0]                 fault_job_id,
@@ -117,6 +119,8 @@ module pmd_job_queue_checker
   logic        [  SLOT_W-1:0] job_abort_expected_slot;
   logic                       abort_pending;
   logic        [JOB_ID_W-1:0] abort_pending_id;
+  logic                       offer_pending;
+  logic        [  SLOT_W-1:0] offer_pending_slot;
   logic                       start_waiting;
   logic        [JOB_ID_W-1:0] start_waiting_id;
 
@@ -207,7 +211,8 @@ module pmd_job_queue_checker
         end
         if (abort_pending && pend[index].id == abort_pending_id &&
             (!pend[index].started || (!pend[index].finished && !pend[index].aborted &&
-             !(status_valid && status_job_last && status_slot == pend[index].slot)))) begin
+             !(status_valid && status_job_last && status_slot == pend[index].slot) &&
+             !(offer_pending && offer_pending_slot == pend[index].slot)))) begin
           found_entry[index] = 1'b1;
           found_running      = pend[index].started;
           found_slot         = pend[index].slot;
@@ -294,6 +299,8 @@ module pmd_job_queue_checker
       job_abort_expected_slot <= '0;
       abort_pending           <= 1'b0;
       abort_pending_id        <= '0;
+      offer_pending           <= 1'b0;
+      offer_pending_slot      <= '0;
       start_waiting           <= 1'b0;
       start_waiting_id        <= '0;
     end else begin
@@ -313,6 +320,8 @@ module pmd_job_queue_checker
       job_abort_expected_slot <= found_slot;
       abort_pending           <= abort_valid;
       abort_pending_id        <= abort_id;
+      offer_pending           <= last_offered;
+      offer_pending_slot      <= last_offered_slot;
       start_waiting           <= start_valid && !start_ready;
       start_waiting_id        <= start_id;
     end

@@ -88,20 +88,22 @@ module pmd_job_queue_tb
       pending_id[JOB_ID_W*slot+:JOB_ID_W] = u_job.pending_id[slot];
     end
   end
-  assign u_job.done_valid  = done_valid;
-  assign u_job.done_slot   = done_slot;
-  assign u_job.done_cut    = 1'b0;
-  assign u_abort.slot_busy = '0;
-  assign job_abort_valid   = u_job.abort_valid;
-  assign job_abort_slot    = u_job.abort_slot;
+  assign u_job.done_valid          = done_valid;
+  assign u_job.done_slot           = done_slot;
+  assign u_job.done_cut            = 1'b0;
+  assign u_abort.slot_busy         = '0;
+  assign u_abort.last_offered      = 1'b0;
+  assign u_abort.last_offered_slot = '0;
+  assign job_abort_valid           = u_job.abort_valid;
+  assign job_abort_slot            = u_job.abort_slot;
 
   // Group status from the packer
-  assign u_status.valid    = status_valid;
-  assign u_status.slot     = status_slot;
-  assign u_status.code     = grp_code_e'(status_code);
-  assign u_status.job_last = status_job_last;
-  assign u_status.kbest    = status_kbest;
-  assign u_status.re_count = status_re_count;
+  assign u_status.valid            = status_valid;
+  assign u_status.slot             = status_slot;
+  assign u_status.code             = grp_code_e'(status_code);
+  assign u_status.job_last         = status_job_last;
+  assign u_status.kbest            = status_kbest;
+  assign u_status.re_count         = status_re_count;
 
   // Quiet units that are not part of this bench
   for (genvar source = 1; source < 5; source++) begin : g_quiet_fault

@@ -109,9 +109,10 @@ The test suite passes with these items open. Each has its reason.
 1. The CPE top (`pmd_top_cpe`) and its AXI4 DMA master (`pmd_dma`) are not built. The CPE
    parameters of every unit are tested at unit level, and the 8x8 arithmetic in the model,
    but no CPE build is shipped, so review finding DR7 is open.
-2. An abort written while the job's last status beat is offered on the LLR stream is
-   reported found and completes the job ABORTED, although the specification calls it too
-   late. The job queue does not see which beat is offered.
+2. An abort of a job whose input ingest has partly read is built but not tested at the top
+   level, because the transaction model does not predict which of its groups were read.
+   The unit benches of the job queue, ingest and packer tie the abort inputs off, so the
+   abort paths are checked only by the top-level cases and the bound checkers.
 3. Layout has not passed. `make pnr` of `pmd_lmmse_llr_tb` reached detailed routing and
    was killed when the machine ran out of memory while other builds ran. The full design
    is far above 40,000 cells and must be laid out unit by unit.
