@@ -11,6 +11,7 @@ module pmd_job_queue
     input logic               rst_n,
           pmd_ctrl_if.queue   ctrl,
           pmd_job_if.queue    job,
+          pmd_abort_if.queue  abort_bus,
           pmd_status_if.sink  status,
           pmd_fault_if.source fault
 );
@@ -34,15 +35,16 @@ module pmd_job_queue
   localparam logic [GROUP_COUNT_W-1:0] BAD_GROUPS_MAX = '1;
 
   // Slot state
-  slot_state_e                     state            [SLOTS];
-  desc_t                           desc             [SLOTS];
+  slot_state_e                     state              [SLOTS];
+  desc_t                           desc               [SLOTS];
   logic        [        SLOTS-1:0] rejected;
   logic        [        SLOTS-1:0] aborted;
   logic        [        SLOTS-1:0] group_malformed;
   logic        [        SLOTS-1:0] group_aborted;
   logic        [        SLOTS-1:0] group_bus_error;
-  logic        [GROUP_COUNT_W-1:0] bad_groups       [SLOTS];
+  logic        [GROUP_COUNT_W-1:0] bad_groups         [SLOTS];
   logic        [        SLOTS-1:0] at_ingest;
+  logic        [        SLOTS-1:0] input_cut;
 
   // Order pointers, one wrap bit above the slot index
   pointer_t                        alloc_ptr;
@@ -61,8 +63,8 @@ module pmd_job_queue
   logic        [        SLOTS-1:0] slot_finished;
   logic        [        SLOTS-1:0] slot_placeholder;
   logic        [        SLOTS-1:0] slot_recorded;
-  logic        [     JOB_ID_W-1:0] slot_id          [SLOTS];
-  completion_t                     slot_record      [SLOTS];
+  logic        [     JOB_ID_W-1:0] slot_id            [SLOTS];
+  completion_t                     slot_record        [SLOTS];
 
   desc_t                           submit_desc;
   fault_code_e                     submit_fault;
@@ -74,11 +76,14 @@ module pmd_job_queue
   logic                            pop_take;
   logic                            abort_request;
   logic        [     JOB_ID_W-1:0] abort_request_id;
+  logic                            offer_request;
+  logic        [       SLOT_W-1:0] offer_request_slot;
   logic                            abort_offered;
   logic        [        SLOTS-1:0] abort_match;
   logic        [        SLOTS-1:0] last_status;
   logic        [       SLOT_W-1:0] abort_slot;
   logic                            status_take;
+  logic        [        SLOTS-1:0] cut_drained;
 
   assign alloc_slot   = alloc_ptr[SLOT_W-1:0];
   assign start_slot   = start_ptr[SLOT_W-1:0];
@@ -116,21 +121,27 @@ module pmd_job_queue
   // Hold an abort for a cycle
   // The packer reports a status beat in the cycle after its handshake, so an
   // abort is judged a cycle after its write. A job whose last beat left in the
-  // cycle of the write is then reported here and is not found.
+  // cycle of the write is then reported here and is not found, and so is one
+  // whose last beat was offered in that cycle.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      abort_request    <= 1'b0;
-      abort_request_id <= '0;
+      abort_request      <= 1'b0;
+      abort_request_id   <= '0;
+      offer_request      <= 1'b0;
+      offer_request_slot <= '0;
     end else begin
-      abort_request    <= ctrl.abort_valid;
-      abort_request_id <= ctrl.abort_id;
+      abort_request      <= ctrl.abort_valid;
+      abort_request_id   <= ctrl.abort_id;
+      offer_request      <= abort_bus.last_offered;
+      offer_request_slot <= abort_bus.last_offered_slot;
     end
   end
 
   // Find the job the abort names
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
-      last_status[slot] = status.valid && status.job_last && status.slot == SLOT_W'(slot);
+      last_status[slot] = (status.valid && status.job_last && status.slot == SLOT_W'(slot)) ||
+          (offer_request && offer_request_slot == SLOT_W'(slot));
       abort_match[slot] = abort_request && desc[slot].job_id == abort_request_id &&
           (slot_queued[slot] || (slot_running[slot] && !aborted[slot] && !last_status[slot]));
     end
@@ -174,6 +185,15 @@ module pmd_job_queue
       (slot_finished[push_slot] || slot_placeholder[push_slot]);
   assign pop_take = ctrl.completion_pop && slot_recorded[release_slot];
   assign status_take = status.valid && slot_running[status.slot];
+
+  // Finish a job cut at ingest once its last context is freed
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      cut_drained[slot] = slot_running[slot] && input_cut[slot] && !abort_bus.slot_busy[slot];
+    end
+  end
+
+  assign abort_bus.job_aborted = aborted;
 
   // Build each slot's record
   always_comb begin
@@ -234,6 +254,7 @@ module pmd_job_queue
       group_aborted   <= '0;
       group_bus_error <= '0;
       at_ingest       <= '0;
+      input_cut       <= '0;
     end else begin
       for (int slot = 0; slot < SLOTS; slot++) begin
 
@@ -247,6 +268,7 @@ module pmd_job_queue
           group_aborted[slot]   <= 1'b0;
           group_bus_error[slot] <= 1'b0;
           bad_groups[slot]      <= '0;
+          input_cut[slot]       <= 1'b0;
         end
 
         // Start or abort a queued job
@@ -275,6 +297,12 @@ module pmd_job_queue
         // Track the job at ingest
         if (job.done_valid && job.done_slot == SLOT_W'(slot)) begin
           at_ingest[slot] <= 1'b0;
+        end
+        if (job.done_valid && job.done_cut && job.done_slot == SLOT_W'(slot)) begin
+          input_cut[slot] <= 1'b1;
+        end
+        if (cut_drained[slot]) begin
+          state[slot] <= SLOT_FINISHED;
         end
 
         // Push and release records

@@ -33,6 +33,12 @@ module pmd_job_queue_checker
     input  logic        [    SLOT_W-1:0]                 status_slot,
     input  grp_code_e                                    status_code,
     input  logic                                         status_job_last,
+    input  logic                                         done_valid,
+    input  logic        [    SLOT_W-1:0]                 done_slot,
+    input  logic                                         done_cut,
+    input  logic        [     SLOTS-1:0]                 context_held,
+    input  logic                                         last_offered,
+    input  logic        [    SLOT_W-1:0]                 last_offered_slot,
     input  logic                                         fault_valid,
     input  fault_code_e                                  fault_code,
     input  logic        [  JOB_ID_W-1:0]                 fault_job_id,
@@ -51,6 +57,7 @@ module pmd_job_queue_checker
     logic [SLOT_W-1:0]        slot;
     logic                     finished;
     logic                     aborted;
+    logic                     cut;
     logic                     malformed;
     logic                     group_aborted;
     logic                     bus_error;
@@ -79,6 +86,7 @@ module pmd_job_queue_checker
   logic        [    SLOT_W:0] queued_count;
   logic        [    SLOT_W:0] running_count;
   logic                       status_known;
+  logic                       cut_known;
   logic                       slot_busy;
   logic                       start_take;
   logic                       pop_take;
@@ -111,6 +119,8 @@ module pmd_job_queue_checker
   logic        [  SLOT_W-1:0] job_abort_expected_slot;
   logic                       abort_pending;
   logic        [JOB_ID_W-1:0] abort_pending_id;
+  logic                       offer_pending;
+  logic        [  SLOT_W-1:0] offer_pending_slot;
   logic                       start_waiting;
   logic        [JOB_ID_W-1:0] start_waiting_id;
 
@@ -182,6 +192,7 @@ module pmd_job_queue_checker
     queued_count  = '0;
     running_count = '0;
     status_known  = 1'b0;
+    cut_known     = 1'b0;
     slot_busy     = 1'b0;
     for (int index = SLOTS - 1; index >= 0; index--) begin
       if (index < 32'(pend_count) && !pend[index].rejected && !pend[index].queued_abort) begin
@@ -193,11 +204,15 @@ module pmd_job_queue_checker
         end else if (!pend[index].finished) begin
           running_count = running_count + 1'b1;
           if (status_valid && status_slot == pend[index].slot) status_known = 1'b1;
+          if (done_slot == pend[index].slot && pend[index].aborted && !pend[index].cut) begin
+            cut_known = 1'b1;
+          end
           if (start_slot == pend[index].slot) slot_busy = 1'b1;
         end
         if (abort_pending && pend[index].id == abort_pending_id &&
             (!pend[index].started || (!pend[index].finished && !pend[index].aborted &&
-             !(status_valid && status_job_last && status_slot == pend[index].slot)))) begin
+             !(status_valid && status_job_last && status_slot == pend[index].slot) &&
+             !(offer_pending && offer_pending_slot == pend[index].slot)))) begin
           found_entry[index] = 1'b1;
           found_running      = pend[index].started;
           found_slot         = pend[index].slot;
@@ -231,6 +246,15 @@ module pmd_job_queue_checker
           if (status_code == GRP_ABORTED) pend_next[index].group_aborted = 1'b1;
           if (status_code == GRP_BUS_ERROR) pend_next[index].bus_error = 1'b1;
           if (status_job_last) pend_next[index].finished = 1'b1;
+        end
+
+        // An input cut by an abort ends the job once its slot holds no context
+        if (done_valid && done_cut && pend[index].started && !pend[index].finished &&
+            done_slot == pend[index].slot) begin
+          pend_next[index].cut = 1'b1;
+        end
+        if (pend[index].cut && !pend[index].finished && !context_held[pend[index].slot]) begin
+          pend_next[index].finished = 1'b1;
         end
       end
     end
@@ -275,6 +299,8 @@ module pmd_job_queue_checker
       job_abort_expected_slot <= '0;
       abort_pending           <= 1'b0;
       abort_pending_id        <= '0;
+      offer_pending           <= 1'b0;
+      offer_pending_slot      <= '0;
       start_waiting           <= 1'b0;
       start_waiting_id        <= '0;
     end else begin
@@ -294,6 +320,8 @@ module pmd_job_queue_checker
       job_abort_expected_slot <= found_slot;
       abort_pending           <= abort_valid;
       abort_pending_id        <= abort_id;
+      offer_pending           <= last_offered;
+      offer_pending_slot      <= last_offered_slot;
       start_waiting           <= start_valid && !start_ready;
       start_waiting_id        <= start_id;
     end
@@ -321,9 +349,11 @@ module pmd_job_queue_checker
   assign fault_ok = fault_valid == fault_expected &&
       (!fault_valid || fault_code == fault_expected_code && fault_job_id == fault_expected_id);
 
-  // Legal stimulus: one APB access at a time, status only for running jobs
+  // Legal stimulus: one APB access at a time, status only for running jobs, an
+  // input cut only for a running job that was aborted
   assign env_legal = !(submit_valid && (abort_valid || abort_pending)) &&
-      !(abort_valid && abort_pending) && (!status_valid || status_known);
+      !(abort_valid && abort_pending) && (!status_valid || status_known) &&
+      (!(done_valid && done_cut) || cut_known);
 
   a_env_legal :
   assert property (@(posedge clk) !checking || env_legal)

@@ -55,6 +55,10 @@ module pmd_job_queue_tb
       .clk  (clk),
       .rst_n(rst_n)
   );
+  pmd_abort_if u_abort (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
   pmd_status_if u_status (
       .clk  (clk),
       .rst_n(rst_n)
@@ -84,18 +88,22 @@ module pmd_job_queue_tb
       pending_id[JOB_ID_W*slot+:JOB_ID_W] = u_job.pending_id[slot];
     end
   end
-  assign u_job.done_valid  = done_valid;
-  assign u_job.done_slot   = done_slot;
-  assign job_abort_valid   = u_job.abort_valid;
-  assign job_abort_slot    = u_job.abort_slot;
+  assign u_job.done_valid          = done_valid;
+  assign u_job.done_slot           = done_slot;
+  assign u_job.done_cut            = 1'b0;
+  assign u_abort.slot_busy         = '0;
+  assign u_abort.last_offered      = 1'b0;
+  assign u_abort.last_offered_slot = '0;
+  assign job_abort_valid           = u_job.abort_valid;
+  assign job_abort_slot            = u_job.abort_slot;
 
   // Group status from the packer
-  assign u_status.valid    = status_valid;
-  assign u_status.slot     = status_slot;
-  assign u_status.code     = grp_code_e'(status_code);
-  assign u_status.job_last = status_job_last;
-  assign u_status.kbest    = status_kbest;
-  assign u_status.re_count = status_re_count;
+  assign u_status.valid            = status_valid;
+  assign u_status.slot             = status_slot;
+  assign u_status.code             = grp_code_e'(status_code);
+  assign u_status.job_last         = status_job_last;
+  assign u_status.kbest            = status_kbest;
+  assign u_status.re_count         = status_re_count;
 
   // Quiet units that are not part of this bench
   for (genvar source = 1; source < 5; source++) begin : g_quiet_fault
@@ -156,12 +164,13 @@ module pmd_job_queue_tb
       .NT_MAX(NT_MAX),
       .CPE   (CPE)
   ) u_job_queue (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .ctrl  (u_ctrl.queue),
-      .job   (u_job.queue),
-      .status(u_status.sink),
-      .fault (u_fault[0].source)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .ctrl     (u_ctrl.queue),
+      .job      (u_job.queue),
+      .abort_bus(u_abort.queue),
+      .status   (u_status.sink),
+      .fault    (u_fault[0].source)
   );
 
 endmodule
