@@ -136,3 +136,9 @@ The test suite passes with these items open. Each has its reason.
     top-level testbench holds reset from time zero.
 11. A table write racing with a group that reads it, and a completion push and pop in one
     cycle, are not tested at the top level.
+12. `test_top_hs[abort_running]` expects ABORTED for every group whose status beat ends
+    after the abort. If the beat on offer at the abort were an OK status beat, the
+    specification sends it unchanged and the test would fail. The fixed seeds do not hit
+    this case.
+13. An aborted group still passes through the QRD and R inversion before its context is
+    released, about 460 cycles in the handset.
