@@ -12,8 +12,11 @@ import sys
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WAIVERS = ROOT / "dv" / "mutants" / "waivers.tsv"
+PROOFS = ROOT / "dv" / "mutants" / "equivalence"
 WORK = ROOT / "build" / "mutants"
 MAX_WAIVERS = 2
+PROOF_SECONDS = 1200
+TEST_SECONDS = 1800
 
 
 def read_rows():
@@ -47,6 +50,29 @@ def apply(tree, row):
     return index + 1
 
 
+def prove(row, tree):
+    """Run the mutant's equivalence proof, if it has one, between the tree and its copy"""
+    script = PROOFS / f"{row['id']}.eqy"
+    if not script.exists():
+        return False
+    work = WORK / f"{row['id']}-eqy"
+    shutil.rmtree(work, ignore_errors=True)
+    work.mkdir()
+    (work / "gold").symlink_to(ROOT)
+    (work / "gate").symlink_to(tree)
+    print(f"mutants: {row['id']} survived its test, running {script.relative_to(ROOT)}", flush=True)
+
+    # An unfinished or failed proof leaves the mutant a survivor
+    try:
+        result = subprocess.run(["eqy", "-f", "-d", "proof", str(script)], cwd=work,
+                                capture_output=True, text=True, timeout=PROOF_SECONDS)
+    except (OSError, subprocess.TimeoutExpired) as error:
+        (WORK / f"{row['id']}-eqy.log").write_text(f"{error}\n")
+        return False
+    (WORK / f"{row['id']}-eqy.log").write_text(result.stdout + result.stderr)
+    return result.returncode == 0 and (work / "proof" / "PASS").exists()
+
+
 def run_one(row):
     """Apply one mutant to a copy and run its test"""
     tree = WORK / row["id"]
@@ -58,14 +84,20 @@ def run_one(row):
         return row, "gone", ""
     env = dict(os.environ)
     env.pop("PMD_COVERAGE", None)
-    result = subprocess.run([sys.executable, "-m", "pytest", "-x", "-q", "-p", "no:cacheprovider",
-                             row["test"]], cwd=tree, env=env, capture_output=True, text=True)
+    try:
+        result = subprocess.run([sys.executable, "-m", "pytest", "-x", "-q", "-p", "no:cacheprovider",
+                                 row["test"]], cwd=tree, env=env, capture_output=True, text=True,
+                                timeout=TEST_SECONDS)
+    except subprocess.TimeoutExpired as error:
+        (WORK / f"{row['id']}.log").write_text(f"{error}\n")
+        shutil.rmtree(tree, ignore_errors=True)
+        return row, "timed out", ""
     log = result.stdout + result.stderr
     (WORK / f"{row['id']}.log").write_text(log)
     # A failing cocotb test, an assertion or the cycle watchdog kills; a build error does not
     ran = "cocotb tests failed" in log or "stopped:" in log or "stopped early" in log
     if result.returncode == 0:
-        outcome = "survived"
+        outcome = "equivalent" if prove(row, tree) else "survived"
     elif ran:
         outcome = "killed"
     else:
@@ -104,12 +136,12 @@ def main():
     # Judge the survivors
     failed = []
     for row, outcome in results:
-        if outcome == "survived" and row["id"] in waivers:
-            print(f"mutants: {row['id']} survives, waived: {waivers[row['id']]}")
-        elif outcome == "survived":
+        if outcome in ("survived", "timed out") and row["id"] in waivers:
+            print(f"mutants: {row['id']} {outcome}, waived: {waivers[row['id']]}")
+        elif outcome in ("survived", "timed out"):
             failed.append(row["id"])
     counts = {name: sum(1 for _, outcome in results if outcome == name)
-              for name in ("killed", "survived", "no build", "gone")}
+              for name in ("killed", "equivalent", "survived", "timed out", "no build", "gone")}
     print("mutants: " + ", ".join(f"{count} {name}" for name, count in counts.items()))
     if failed:
         print(f"mutants: FAIL, survivors without a waiver: {' '.join(failed)}")
