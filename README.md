@@ -63,7 +63,7 @@ ASAP7 (`$FLOW_HOME`) are needed for synthesis and layout only.
 | `make lint` | Verible format check, Verilator `-Wall` and slang on `rtl/pmd_hs.f` |
 | `make elab` | Yosys elaboration: latches, loops, undriven and multiply driven nets |
 | `make formal` | SymbiYosys proofs in `dv/formal` |
-| `make mutants` | The mutant table in `dv/mutants` against each unit's test |
+| `make mutants` | The mutant table in `dv/mutants` against each unit's test (known issue 7) |
 | `make coverage` | `make test` with line and branch coverage |
 | `make accuracy` | Uncoded BER of the fixed-point model against the float64 model |
 | `make synth SYNTH_TOP=...` | OpenROAD flow synthesis at 425 MHz on ASAP7 |
@@ -125,7 +125,11 @@ The test suite passes with these items open. Each has its reason.
    483k cells with its arrays in flops.
 6. `make coverage` has not been run, so the 90 % line and branch target is not shown, and
    coverage is not part of CI.
-7. MUTANT_LINE
+7. `make mutants` fails, so it is not part of CI. Of the 30 mutants, 21 are killed by their
+   unit tests and 4 do not build (M16 never finishes elaborating and is waived). Five
+   survive: M01, M20 and M28 write past the end of an array, M07 drives a signal that
+   nothing reads, and M14 changes the MVE's result tag only in cycles without valid.
+   Their equivalence proofs are in `dv/mutants/equivalence`, and none has finished yet.
 8. The accuracy study compares hard decisions only, so it cannot see an error in LLR
    magnitudes. LLR scale agreement of both detectors with the float max-log model (DR3) is
    not tested; LLR values are tested bit for bit against the fixed-point model.
