@@ -35,7 +35,8 @@ ASAP7.
 - Firmware-loaded bit labels (per-axis labels and bit map), two banks each of labels and
   thresholds.
 - Four descriptor slots, descriptor validation with placeholders, in-order completion
-  records, packet matching by job ID with resync, fault capture and per-code counters.
+  records, packet matching by job ID with resync, abort by job ID of a queued, started or
+  running job, fault capture and per-code counters.
 - Register header for software in `sw/pmd_regs.h`.
 
 The arithmetic is bit-true to `doc/algorithm.rst`, and the RTL's LLRs equal the NumPy
