@@ -84,6 +84,7 @@ Each figure names the command that measured it. Targets are the requirements'.
 | RE rate, K-best K=16, 16-QAM | 8 cycles per RE | 8.000 | `make test` (`test_top_hs[throughput_kbest16]`) |
 | RE rate of an LMMSE job straight after a K=16 job | 4 cycles per RE | 4 or less (asserted) | `make test` (`test_top_hs[throughput_kbest16_then_lmmse]`) |
 | LLRs of `pmd_top_hs` against the fixed-point model | equal | equal in every top-level case | `make test` (`test_top_hs`) |
+| LLR scale of the fixed-point model against float max-log, 4x4 16-QAM | slope 1 | 1.003 (LMMSE), 0.999 (K-best) | `make test` (`test_llr_scale`) |
 | BER gap to float64 max-log at 1e-3, 4x4, 3 modulations, 2 detectors, 3 channels | 0.3 dB | -0.07 to +0.07 dB | `make accuracy ACCURACY_ARGS="--build hs"` |
 | The same for the 8x8 model | 0.3 dB | -0.05 to +0.19 dB | `make accuracy ACCURACY_ARGS="--build cpe --no-ml"` |
 | Fault capture after the faulty input, worst case measured | 2,000 cycles | 1,219 | `make test` (`test_top_hs[fault_capture_latency]`) |
@@ -132,8 +133,8 @@ The test suite passes with these items open. Each has its reason.
    nothing reads, and M14 changes the MVE's result tag only in cycles without valid.
    Their equivalence proofs are in `dv/mutants/equivalence`, and none has finished yet.
 8. The accuracy study compares hard decisions only, so it cannot see an error in LLR
-   magnitudes. LLR scale agreement of both detectors with the float max-log model (DR3) is
-   not tested; LLR values are tested bit for bit against the fixed-point model.
+   magnitudes. LLR scale is checked separately, for 4x4 16-QAM only, by
+   `dv/tests/model/test_llr_scale.py`.
 9. The K-best sorter engine of an RE is implied by the RE issue's intervals and not
     carried in the tag. Only the engine-busy assertion in the K-best checker would see a
     mismatch.
