@@ -11,9 +11,9 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 import pmd_sim
+from pmd_tags import CTX, pack_tag, unpack_tag
 from pmd_model import fixed
 
-CTX = 32
 KB_Z_W = 20
 KB_R_W = 16
 PED_W = 20
@@ -26,8 +26,6 @@ SCALE_W = 17
 SHIFT_W = 7
 K_FAST_MAX = 8
 
-# Tag fields, least significant first
-TAG_FIELDS = (("y_overflow", 5), ("kbest", 1), ("last", 1), ("first", 1), ("re_index", 6), ("seq", 6), ("ctx", 5))
 
 # The group path gives PED shifts of 0 to 16, because sigma_e stays below 2^14
 PED_SHIFT_MAX = 16
@@ -36,20 +34,6 @@ PED_SHIFT_MAX = 16
 SHIFT_RANGE = (-24, 62)
 
 
-def pack_tag(**fields):
-    word, position = 0, 0
-    for name, width in TAG_FIELDS:
-        word |= (fields.get(name, 0) & ((1 << width) - 1)) << position
-        position += width
-    return word
-
-
-def unpack_tag(word):
-    fields, position = {}, 0
-    for name, width in TAG_FIELDS:
-        fields[name] = (word >> position) & ((1 << width) - 1)
-        position += width
-    return fields
 
 
 def pack(values, width):

@@ -10,9 +10,9 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 import pmd_sim
+from pmd_tags import CTX, pack_tag, unpack_tag
 from pmd_model import fixed
 
-CTX = 32
 PED_W = 20
 PED_MAX = (1 << PED_W) - 1
 LI_W = 24
@@ -24,27 +24,11 @@ SHIFT_W = 7
 K_FAST_MAX = 8
 K_MAX = 16
 
-# Tag fields, least significant first
-TAG_FIELDS = (("y_overflow", 5), ("kbest", 1), ("last", 1), ("first", 1), ("re_index", 6), ("seq", 6), ("ctx", 5))
 
 # Scale shifts the model's rsh handles for every PED difference
 SHIFT_RANGE = (-24, 62)
 
 
-def pack_tag(**fields):
-    word, position = 0, 0
-    for name, width in TAG_FIELDS:
-        word |= (fields.get(name, 0) & ((1 << width) - 1)) << position
-        position += width
-    return word
-
-
-def unpack_tag(word):
-    fields, position = {}, 0
-    for name, width in TAG_FIELDS:
-        fields[name] = (word >> position) & ((1 << width) - 1)
-        position += width
-    return fields
 
 
 def pack(values, width):

@@ -11,9 +11,9 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 import pmd_sim
+from pmd_tags import CTX, pack_tag, unpack_tag
 from pmd_model import fixed
 
-CTX = 32
 KB_Z_W = 20
 BETA_W = 17
 SCALE_W = 17
@@ -22,28 +22,12 @@ LI_W = 24
 Q_MAX = 6
 PAM_MAX = 8
 
-# Tag fields, least significant first
-TAG_FIELDS = (("y_overflow", 5), ("kbest", 1), ("last", 1), ("first", 1), ("re_index", 6), ("seq", 6), ("ctx", 5))
 
 # The model's rsh holds a left shift of the largest product within 64 bits only
 # down to -22, and its rnd takes right shifts up to 62.
 SHIFT_RANGE = (-22, 62)
 
 
-def pack_tag(**fields):
-    word, position = 0, 0
-    for name, width in TAG_FIELDS:
-        word |= (fields.get(name, 0) & ((1 << width) - 1)) << position
-        position += width
-    return word
-
-
-def unpack_tag(word):
-    fields, position = {}, 0
-    for name, width in TAG_FIELDS:
-        fields[name] = (word >> position) & ((1 << width) - 1)
-        position += width
-    return fields
 
 
 def pack_signed(values, width):

@@ -11,9 +11,9 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 import pmd_sim
+from pmd_tags import CTX, pack_tag
 from pmd_model import fixed
 
-CTX = 32
 ROB_DEPTH = 64
 Q_MAX = 6
 LI_W = 24
@@ -21,15 +21,7 @@ LLRS_PER_BEAT = 8
 STATUS_MALFORMED = 1
 LI_LIMIT = 1 << (LI_W - 1)
 
-TAG_FIELDS = (("y_overflow", 5), ("kbest", 1), ("last", 1), ("first", 1), ("re_index", 6), ("seq", 6), ("ctx", 5))
 
-
-def pack_tag(**fields):
-    word, position = 0, 0
-    for name, width in TAG_FIELDS:
-        word |= (fields.get(name, 0) & ((1 << width) - 1)) << position
-        position += width
-    return word
 
 
 def pack_fields(values, width):
