@@ -116,9 +116,10 @@ The test suite passes with these items open. Each has its reason.
    level, because the transaction model does not predict which of its groups were read.
    The unit benches of the job queue, ingest and packer tie the abort inputs off, so the
    abort paths are checked only by the top-level cases and the bound checkers.
-3. Layout has not passed. `make pnr` of `pmd_lmmse_llr_tb` reached detailed routing and
-   was killed when the machine ran out of memory while other builds ran. The full design
-   is far above 40,000 cells and must be laid out unit by unit.
+3. Layout has not passed, and `make synth` of the whole handset top has not been run.
+   `make pnr` of `pmd_lmmse_llr_tb` reached detailed routing and was killed when the
+   machine ran out of memory while other builds ran. The full design is far above 40,000
+   cells and must be laid out unit by unit.
 4. The RAM wrappers always use their behavioural model, so every array, including the RE
    buffer, the reorder buffer and the QRD row stores, synthesizes to flops. Mapping to the
    ASAP7 fakeram and fakeregfile macros is not written.
@@ -136,8 +137,8 @@ The test suite passes with these items open. Each has its reason.
    magnitudes. LLR scale is checked separately, for 4x4 16-QAM only, by
    `dv/tests/model/test_llr_scale.py`.
 9. The K-best sorter engine of an RE is implied by the RE issue's intervals and not
-    carried in the tag. Only the engine-busy assertion in the K-best checker would see a
-    mismatch.
+   carried in the tag. Only the engine-busy assertion in the K-best checker would see a
+   mismatch.
 10. With random initial state the bound checkers can fire at time zero, before reset. The
     top-level testbench holds reset from time zero.
 11. A table write racing with a group that reads it, and a completion push and pop in one
