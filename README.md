@@ -102,7 +102,14 @@ Synthesis of single units through their test wrappers, before placement:
 | `pmd_kbest_level` (one of eight levels) | 160k | +568 ps | `make synth SYNTH_TOP=pmd_kbest_level` |
 | `pmd_qrd` | 483k | +487 ps | `make synth SYNTH_TOP=pmd_qrd_tb SYNTH_MEMORY_MAX_BITS=8192` |
 
-Each run names the unit's sources and its test wrapper in `SYNTH_FILES`. The whole handset
+Layout of one unit through the stock flow, with the same configuration and constraints:
+
+| Unit | Cells | Router DRC | Setup slack slow / fast | Hold slack slow / fast | Command |
+| --- | --- | --- | --- | --- | --- |
+| `pmd_select` (handset) | 10k | 0, no unrouted net | +603 / +831 ps | +30 / +52 ps | `make pnr SYNTH_TOP=pmd_select_tb CORE_UTILIZATION=30` |
+
+Each run names the unit's sources and its test wrapper in `SYNTH_FILES`. The test
+wrappers have wide flat ports, so the pin count sets the die size of `pmd_select_tb`. The whole handset
 top has not been synthesized or laid out (see the known issues).
 
 ## Known issues
@@ -116,10 +123,12 @@ The test suite passes with these items open. Each has its reason.
    level, because the transaction model does not predict which of its groups were read.
    The unit benches of the job queue, ingest and packer tie the abort inputs off, so the
    abort paths are checked only by the top-level cases and the bound checkers.
-3. Layout has not passed, and `make synth` of the whole handset top has not been run.
-   `make pnr` of `pmd_lmmse_llr_tb` reached detailed routing and was killed when the
-   machine ran out of memory while other builds ran. The full design is far above 40,000
-   cells and must be laid out unit by unit.
+3. Of the units, only `pmd_select` has been laid out (see the results). `make pnr` of
+   `pmd_lmmse_llr_tb` reached detailed routing and was killed when the machine ran out of
+   memory while other builds ran, and no other unit has been tried. `make synth` of the
+   whole handset top has not been run, and neither has the gate-level simulation of a
+   routed netlist. The full design is far above 40,000 cells and must be laid out unit by
+   unit.
 4. The RAM wrappers always use their behavioural model, so every array, including the RE
    buffer, the reorder buffer and the QRD row stores, synthesizes to flops. Mapping to the
    ASAP7 fakeram and fakeregfile macros is not written.
