@@ -6,4 +6,3 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/pmd_*_if.sv" -match "*Signal is not used
 lint_off -rule UNUSEDPARAM -file "*rtl/pmd_pkg.sv" // each build uses only part of the package
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pmd_ring_if.sv" // the handset has no descriptor ring DMA
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pmd_llr_if.sv" -match "*'tag'*" // the packer needs only the context, sequence and overflow count of the tag
-lint_off -rule UNUSEDPARAM -file "*rtl/pmd_kbest_level.sv" -match "*'LATENCY_FAST'*" // the fast-class latency is read by the bound level checker

@@ -61,8 +61,7 @@ module pmd_kbest_level
 
   localparam int unsigned CHILD_W = $clog2(PAM_MAX + 1);
   localparam int unsigned ROW_W = KB_R_W + 1;
-  localparam int unsigned LATENCY_SLOW = K_MAX + 10;
-  localparam int unsigned LATENCY_FAST = K_FAST_MAX + 10;
+  localparam int unsigned LATENCY_SLOW = KBEST_LEVEL_SLOW;
   localparam int unsigned INTERVAL_FAST = K_FAST_MAX / LANES;
   localparam int unsigned HDR_DEPTH = 1 << $clog2(
       (LATENCY_SLOW + INTERVAL_FAST - 1) / INTERVAL_FAST

@@ -19,6 +19,8 @@ package pmd_pkg;
   localparam int unsigned K_MAX = 16;
   localparam int unsigned K_W = 5;
   localparam int unsigned K_FAST_MAX = 8;
+  localparam int unsigned KBEST_LEVEL_FAST = K_FAST_MAX + 10;
+  localparam int unsigned KBEST_LEVEL_SLOW = K_MAX + 10;
   localparam int unsigned Q_MAX = 6;
   localparam int unsigned AXIS_BITS_MAX = 3;
   localparam int unsigned PAM_MAX = 8;

@@ -6,7 +6,7 @@ module pmd_re_issue #(
     parameter int unsigned Y_W = 21,
     parameter int unsigned RE_INTERVAL = 4,
     // Cycles for a K-best RE of the slow class to leave every tree level
-    parameter int unsigned KBEST_DRAIN = 52 * NT_MAX + 18
+    parameter int unsigned KBEST_DRAIN = 2 * NT_MAX * pmd_pkg::KBEST_LEVEL_SLOW + 18
 ) (
     input logic clk,
     input logic rst_n,

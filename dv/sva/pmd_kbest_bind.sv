@@ -4,8 +4,8 @@ bind pmd_kbest_level pmd_kbest_checker #(
     .LANES       (LANES),
     .ENGINE_W    (ENGINE_W),
     .HDR_DEPTH   (HDR_DEPTH),
-    .LATENCY_FAST(LATENCY_FAST),
-    .LATENCY_SLOW(LATENCY_SLOW)
+    .LATENCY_FAST(pmd_pkg::KBEST_LEVEL_FAST),
+    .LATENCY_SLOW(pmd_pkg::KBEST_LEVEL_SLOW)
 ) u_kbest_checker (
     .clk          (clk),
     .rst_n        (rst_n),

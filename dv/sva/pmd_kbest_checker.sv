@@ -6,8 +6,8 @@ module pmd_kbest_checker
     parameter int unsigned LANES = 2,
     parameter int unsigned ENGINE_W = 2,
     parameter int unsigned HDR_DEPTH = 8,
-    parameter int unsigned LATENCY_FAST = K_FAST_MAX + 10,
-    parameter int unsigned LATENCY_SLOW = K_MAX + 10
+    parameter int unsigned LATENCY_FAST = KBEST_LEVEL_FAST,
+    parameter int unsigned LATENCY_SLOW = KBEST_LEVEL_SLOW
 ) (
     input logic                       clk,
     input logic                       rst_n,
