@@ -68,9 +68,53 @@ irq               out   1      Interrupt, active high, level
 ================= ===== ====== ==========================================================
 
 CPE top ``pmd_top_cpe`` has ``clk``, ``rst_n``, the same APB4 slave and ``irq``, and one
-AXI4 master with the standard signal names prefixed ``m_axi_`` (``awid`` to ``rready``),
-128-bit data, 64-bit addresses, 4-bit IDs, INCR bursts of up to 16 beats, no narrow
-transfers, and ``awcache``/``arcache`` tied to ``4'b0011``, ``awprot``/``arprot`` to zero.
+AXI4 master:
+
+================= ===== ====== ==========================================================
+Port              Dir   Width  Description
+================= ===== ====== ==========================================================
+m_axi_awid        out   4      Write ID, always 0
+m_axi_awaddr      out   64     Write address, a multiple of 16
+m_axi_awlen       out   8      Beats minus one, 0 to 15
+m_axi_awsize      out   3      Always 4 (16 bytes)
+m_axi_awburst     out   2      Always INCR (1)
+m_axi_awlock      out   1      Always 0
+m_axi_awcache     out   4      Always 3 (bufferable, modifiable)
+m_axi_awprot      out   3      Always 0
+m_axi_awqos       out   4      Always 0
+m_axi_awvalid     out   1      Write address valid
+m_axi_awready     in    1      Write address ready
+m_axi_wdata       out   128    Write data
+m_axi_wstrb       out   16     Always all ones
+m_axi_wlast       out   1      Last beat of a burst
+m_axi_wvalid      out   1      Write data valid
+m_axi_wready      in    1      Write data ready
+m_axi_bid         in    4      Write response ID, ignored
+m_axi_bresp       in    2      Write response, SLVERR or DECERR is an error
+m_axi_bvalid      in    1      Write response valid
+m_axi_bready      out   1      Write response ready, high out of reset
+m_axi_arid        out   4      Read ID, 0 for group reads, 1 for descriptor reads
+m_axi_araddr      out   64     Read address, a multiple of 16
+m_axi_arlen       out   8      Beats minus one, 0 to 15
+m_axi_arsize      out   3      Always 4 (16 bytes)
+m_axi_arburst     out   2      Always INCR (1)
+m_axi_arlock      out   1      Always 0
+m_axi_arcache     out   4      Always 3 (bufferable, modifiable)
+m_axi_arprot      out   3      Always 0
+m_axi_arqos       out   4      Always 0
+m_axi_arvalid     out   1      Read address valid
+m_axi_arready     in    1      Read address ready
+m_axi_rid         in    4      Read data ID
+m_axi_rdata       in    128    Read data
+m_axi_rresp       in    2      Read response, SLVERR or DECERR is an error
+m_axi_rlast       in    1      Last beat of a burst
+m_axi_rvalid      in    1      Read data valid
+m_axi_rready      out   1      Read data ready, high out of reset
+================= ===== ====== ==========================================================
+
+Every burst is INCR with 16-byte beats, at most 16 beats long, and never crosses a 4 KB
+boundary. There are no narrow transfers. The slave must return the read data of each ID
+in request order, as AXI4 requires, and may interleave the two IDs.
 
 APB4 accesses complete in their access phase (no wait states) while the block is out of
 reset. Addresses are byte addresses of 32-bit registers, ``paddr[1:0]`` is ignored, and
@@ -84,7 +128,9 @@ Reset
 While ``rst_n`` is low, ``pready`` is low, ``ch_tready``, ``re_tready`` and ``llr_tvalid``
 are low, ``irq`` is low, and the CPE master raises no ``arvalid``, ``awvalid`` or
 ``wvalid``. A reset in mid-traffic truncates every packet in flight, so the neighbouring
-blocks must share the reset. Reset clears the descriptor slots, the completion FIFO, the
+blocks must share the reset. In the CPE this includes the memory system: bursts in flight
+when ``rst_n`` falls are abandoned, and a response that arrives after reset for a request
+made before it is accepted and ignored. Reset clears the descriptor slots, the completion FIFO, the
 fault capture register, the counters and every control register to the values in the
 register table. The threshold and bit-label tables are not reset, and firmware must load
 them before it submits a job. The first cycle after ``rst_n`` rises accepts an APB
@@ -368,24 +414,99 @@ their LLRs are dropped in the packer.
 CPE DMA
 ~~~~~~~
 
-In the CPE the descriptors come from a ring in memory. Firmware writes RING_BASE (64-byte
-aligned), RING_SIZE (entries, a power of two from 1 to 256) and then RING_TAIL, the index
-of the next empty entry modulo twice the size. The DMA reads the descriptor at RING_HEAD
-whenever RING_HEAD differs from RING_TAIL and a slot is free, enters it exactly as a
-submit would, and advances RING_HEAD. A read error on a descriptor halts the ring with
-RING_HEAD on the failing entry, captures fault RING_FETCH and sets the RING_HALT interrupt
-cause. Firmware restarts the ring by clearing RING_CTRL.HALTED.
+In the CPE the DMA fetches descriptors from a ring in memory, reads every group's input
+from memory and turns it into the same channel and RE packets that the handset streams
+carry, and writes every group's LLRs and status to memory. Packet matching, validation,
+placeholders, faults and completion records work as in the handset.
 
-For group ``g`` of a job with L layers and N REs per group, the channel matrix is read
-from ``channel_addr + g * L * NR * 4`` and the REs from ``re_addr + g * N * NR * 4``, in
-the packet payload order above with 4 bytes per sample. The LLRs of group ``g`` are
-written from ``llr_addr + g * S`` with ``S = 16 * ceil(N * L * Q / 16) + 16``, in stream
-order, padded with zero bytes to a multiple of 16, and followed by one 16-byte status
-block whose low 8 bytes are the status word. A group's status block is written after the
-write responses of the group's LLR bursts, and the completion record follows the write
-response of the job's last status block. An error response on any of a group's reads or
-writes makes that group BUS_ERROR, with zero LLRs if the error was on a read, and the job
-BUS_ERROR.
+Descriptor ring
+^^^^^^^^^^^^^^^
+
+The ring is an array of RING_SIZE descriptors of 64 bytes at RING_BASE, each the sixteen
+words of the descriptor table in order. RING_SIZE must be a power of two from 1 to 256,
+and with any other value nothing is fetched. RING_HEAD and RING_TAIL count entries modulo
+twice RING_SIZE, so the ring is empty when they are equal and full when they differ by
+RING_SIZE. Entry ``i`` is at ``RING_BASE + 64 * (i mod RING_SIZE)``. RING_HEAD is cleared
+by reset only, so firmware that sets up a new ring writes RING_TAIL equal to RING_HEAD
+before it changes RING_BASE or RING_SIZE. RING_BASE and RING_SIZE may change only while
+RING_ENABLE is clear and no descriptor read is in flight. RING_TAIL may be written at any
+time.
+
+The DMA reads the descriptor at RING_HEAD with one 4-beat burst (ID 1) when RING_ENABLE is
+set, RING_CTRL.HALTED is clear, RING_HEAD differs from RING_TAIL and a descriptor slot is
+free. At most one descriptor read is in flight. The descriptor is entered into a slot
+exactly as a JOB_SUBMIT would enter the staging words, and RING_HEAD advances by one in
+the cycle in which it enters. If no slot is free when the data arrives (an APB submit took
+it), the descriptor waits until one is. A JOB_SUBMIT over APB in the same cycle is entered
+first. Clearing RING_ENABLE stops further reads, and a read in flight still enters its
+descriptor.
+
+An error response (SLVERR or DECERR) on any beat of a descriptor read halts the ring: the
+descriptor is not entered, RING_HEAD stays on the failing entry, RING_CTRL.HALTED is set,
+fault RING_FETCH is captured with job ID 0 and group index RING_HEAD, and the RING_HALT
+interrupt cause is set. Clearing RING_CTRL.HALTED reads the same entry again.
+
+Group input
+^^^^^^^^^^^
+
+When ingest starts a job that is not a placeholder, the DMA reads its groups in order.
+For group ``g`` of a job with L layers and N REs per group, the channel matrix is read from
+``channel_addr + g * L * NR * 4`` and the REs from ``re_addr + g * N * NR * 4``, in the
+packet payload order of the handset streams with 4 bytes per sample, and the DMA passes
+ingest a channel packet and an RE packet with headers made from the descriptor. Group
+reads use ID 0. The DMA keeps up to 8 group read bursts in flight and issues a burst only
+when its stream buffer has room for all of its data (32 beats for channel matrices, 64 for
+REs), so ``m_axi_rready`` is always high. This holds one RE every 8 cycles at 8 layers,
+64-QAM and 2-RB groups for any read latency up to 128 cycles.
+
+An error response on any beat of a group's reads makes the group BUS_ERROR. The failing
+beat's data is replaced by zero and the packet is passed on whole, and the group then
+carries zero LLRs of its descriptor's size and a status word with code BUS_ERROR and zero
+flags, exponent and counts, as a MALFORMED group does. Fault BUS_ERROR is captured with the
+job ID and group index at the group's first read error, and no packet fault is raised.
+
+LLR output
+^^^^^^^^^^
+
+The LLRs of group ``g`` are written from ``llr_addr + g * S`` with
+``S = 16 * ceil(N * L * Q / 16) + 16``, in the byte order of the handset LLR stream,
+padded with zero bytes to a multiple of 16 bytes. The group's status block follows at
+``llr_addr + g * S + S - 16``: bytes 0 to 7 hold the status word of the handset status
+beat and bytes 8 to 15 are zero. Writes use ID 0, all byte strobes, and at most 8 write
+bursts in flight. A burst is started only when all of its data is in the DMA, so its
+beats follow each other without waiting on the core.
+
+A group's status block is written after the write responses of all the group's LLR
+bursts. A group's status has left the block when the write response of its status block
+has arrived, and the group then counts for the completion record, the statistics counters
+and the abort rule as a status beat that has left the handset does. The DMA takes the
+status beat of a job's last group from the core only after that response, so the beat
+stays offered inside the block until the job's last status block is in memory.
+
+An aborted group is written as it leaves the core. A group closed by an abort writes its
+LLR beats so far (padded to 16 bytes) and its status block, and an ABORTED group that
+sends a lone status beat writes its status block only.
+
+An error response on a write makes the group BUS_ERROR unless it is ABORTED. After an
+error on an LLR burst the status block is written with code BUS_ERROR and its other fields
+unchanged. After an error on the status block the group is reported BUS_ERROR to the job
+queue. Fault BUS_ERROR is captured with the job ID and group index at the group's first
+write error. A job with a BUS_ERROR group completes BUS_ERROR (the code order is given
+under Order and completion), and the completion and interrupt follow the write response
+of the job's last status block.
+
+Abort in the CPE
+^^^^^^^^^^^^^^^^
+
+An abort of a queued CPE job acts as in the handset, and the DMA reads nothing for it.
+When an abort ends the input of the job that the DMA is reading, the DMA issues no further
+read for that job. Packets whose header beat it has passed to ingest are completed with
+their data, which ingest drops, and the data of reads for packets not yet begun is
+received and dropped. The next job's reads start after that. Because ingest ends the
+job's input at once, up to one packet per stream of the aborted job that the DMA had
+already begun may still reach ingest after it and be dropped as PKT_STRAY. The groups of
+the job that hold a context are written as the Abort section gives, and no burst is left
+half sent on any channel.
 
 Registers
 ---------
@@ -497,4 +618,8 @@ Interrupt cause set and cleared together The cause stays set
 Fault counter increment and write        The counter reads zero afterwards
 Two faults in one cycle                  Both counted, the lower code captured
 Descriptor with the ID of a held slot    Rejected as DESC_DUP_ID
+JOB_SUBMIT and a ring descriptor (CPE)   The APB submit is entered first, the ring descriptor later
+RING_TAIL write during a descriptor read The read completes, the new tail is used from the next cycle
+HALTED cleared as a fetch error halts    The ring stays halted
+Abort and the last status block response Too late, as the job's last status beat is still offered
 ======================================== ==============================================================

@@ -45,6 +45,29 @@ package pmd_pkg;
   localparam int unsigned GROUP_COUNT_W = 16;
   localparam int unsigned DESC_WORDS = 16;
 
+  // CPE AXI4 master and descriptor ring
+  localparam int unsigned AXI_ID_W = 4;
+  localparam int unsigned AXI_STRB_W = AXI_DATA_W / 8;
+  localparam int unsigned AXI_BEAT_BYTES = AXI_DATA_W / 8;
+  localparam int unsigned AXI_BURST_MAX = 16;
+  localparam int unsigned AXI_BOUNDARY_BYTES = 4096;
+  localparam logic [2:0] AXI_SIZE_BEAT = 3'd4;
+  localparam logic [1:0] AXI_BURST_INCR = 2'b01;
+  localparam logic [3:0] AXI_CACHE_MODIFIABLE = 4'b0011;
+  localparam logic [1:0] AXI_RESP_OKAY = 2'b00;
+  localparam logic [AXI_ID_W-1:0] AXI_ID_DATA = 4'd0;
+  localparam logic [AXI_ID_W-1:0] AXI_ID_RING = 4'd1;
+  localparam logic [AXI_ID_W-1:0] AXI_ID_WRITE = 4'd0;
+  localparam int unsigned RING_ENTRIES_MAX = 256;
+  localparam int unsigned RING_INDEX_W = $clog2(RING_ENTRIES_MAX) + 1;
+  localparam int unsigned DESC_BYTES = DESC_WORDS * APB_DATA_W / 8;
+
+  // DMA read buffering: bursts outstanding and stream buffer beats
+  localparam int unsigned DMA_CH_BUFFER_BEATS = 32;
+  localparam int unsigned DMA_RE_BUFFER_BEATS = 64;
+  localparam int unsigned DMA_READS_OUTSTANDING = 8;
+  localparam int unsigned DMA_WRITES_OUTSTANDING = 8;
+
   // Input samples and noise level
   localparam int unsigned IQ_W = 16;
   localparam int unsigned SIGMA_W = 20;
@@ -233,6 +256,15 @@ package pmd_pkg;
     logic [3:0]             reserved;
     grp_code_e              code;
   } status_word_t;
+
+  // Sideband of the core's LLR stream, so that the CPE DMA knows each beat's group
+  typedef struct packed {
+    logic [GROUP_IDX_W-1:0] group_index;
+    logic [SLOT_W-1:0]      slot;
+    logic                   status;
+  } llr_user_t;
+
+  localparam int unsigned LLR_USER_W = $bits(llr_user_t);
 
   // Packet header beat
   typedef struct packed {

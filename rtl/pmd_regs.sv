@@ -79,7 +79,7 @@ module pmd_regs
   localparam int unsigned FAULT_SOURCES = 5;
   localparam int unsigned FAULT_COUNT_W = 16;
   localparam int unsigned STAT_W = 32;
-  localparam int unsigned RING_INDEX_W = 9;
+
   localparam word_t RING_BASE_LOW_MASK = 32'hFFFF_FFC0;
   localparam int unsigned LABEL_MAP_W = Q_MAX * 4;
 

@@ -8,15 +8,23 @@ interface pmd_ring_if (
   import pmd_pkg::*;
 
   // Ring set-up from firmware
-  logic                  enable;
-  logic [AXI_ADDR_W-1:0] base;
-  logic [           8:0] size;
-  logic [           8:0] tail;
-  logic                  halted;
+  logic                                         enable;
+  logic [AXI_ADDR_W-1:0]                        base;
+  logic [RING_INDEX_W-1:0]                      size;
+  logic [RING_INDEX_W-1:0]                      tail;
+  logic                                         halted;
 
   // Ring progress from the DMA, halt as a one-cycle pulse
-  logic [           8:0] head;
-  logic                  halt;
+  logic [RING_INDEX_W-1:0]                      head;
+  logic                                         halt;
+
+  // Descriptor fetched from the ring, entered as a submit would be
+  // submit_image is held with submit_valid until submit_accept. An APB
+  // submit in the same cycle goes first and the ring descriptor waits.
+  logic                                         slot_free;
+  logic                                         submit_valid;
+  logic [  DESC_WORDS-1:0][APB_DATA_W-1:0] submit_image;
+  logic                                         submit_accept;
 
   modport regs(
       output enable,
@@ -24,8 +32,12 @@ interface pmd_ring_if (
       output size,
       output tail,
       output halted,
+      output slot_free,
+      output submit_accept,
       input head,
-      input halt
+      input halt,
+      input submit_valid,
+      input submit_image
   );
 
   modport dma(
@@ -34,8 +46,12 @@ interface pmd_ring_if (
       input size,
       input tail,
       input halted,
+      input slot_free,
+      input submit_accept,
       output head,
-      output halt
+      output halt,
+      output submit_valid,
+      output submit_image
   );
 
 endinterface
