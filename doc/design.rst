@@ -35,6 +35,48 @@ Module              Files                         Role
 RAMs are instantiated through ``pmd_ram_sp`` and ``pmd_ram_1r1w`` and the K-best clock
 gate through ``pmd_clock_gate``.
 
+Core ports
+----------
+
+Both tops instantiate ``pmd_core`` with the same ports. The CPE top places ``pmd_dma``
+between the core and the AXI4 master, and the handset top wires the core to its streams.
+
+================ ==================== ==================================================
+Port             Interface            Use
+================ ==================== ==================================================
+``ch``, ``re``   ``pmd_axis_if``      Channel and RE packets. ``tuser`` marks a read error
+                                      on a packet's ``tlast`` beat (tied low in the handset)
+``llr``          ``pmd_axis_if``      LLR and status beats. ``tuser`` is an ``llr_user_t``
+                                      with the status marker, slot and group index
+``job``          ``pmd_job_if``       Job start and abort, seen by the DMA as a monitor
+``group_status`` ``pmd_status_if``    One pulse per status beat that leaves the packer
+``retired``      ``pmd_status_if``    One pulse per group whose status has left the block
+``ring``         ``pmd_ring_if``      Ring registers and the ring descriptor submit
+``fault_dma``    ``pmd_fault_if``     DMA faults towards the capture register
+================ ==================== ==================================================
+
+The packer drives ``group_status``, and the job queue and the statistics counters take
+``retired``. In the handset one ``pmd_status_if`` instance is connected to both ports, so
+a group is retired in the cycle after its status beat handshake. In the CPE the DMA
+write engine takes ``group_status`` and drives ``retired`` once the group's status block
+is in memory. It must hold ``pending[slot]`` high from the cycle of a group's
+``group_status`` pulse until its ``retired`` pulse, because the packer frees the context
+in that first cycle and the job queue treats a pending slot as one that still holds a
+context. The retired pulse of a job's last group must
+come no later than the cycle after its ``group_status`` pulse, because the abort rule
+reads the job's last status beat while it is offered and then this pulse.
+
+A group whose channel or RE packet carries the read error mark is handled like a
+MALFORMED group on the RE path: its REs are rolled back out of the RE buffer, it takes a
+context without a QRD, and the RE issue skips it. Ingest raises ``bus_error`` with
+``malformed`` on ``pmd_grp_info_if``, and the packer then writes zero LLRs and a status
+beat with code BUS_ERROR. The mark wins over a packet fault of the same group.
+
+The register file enters a ring descriptor through the same submit path as JOB_SUBMIT. It
+does so only in a cycle with a free slot and without an APB JOB_SUBMIT or ABORT write, and
+not in the cycle in which the job queue judges an abort. The job queue therefore never
+sees a submit and an abort together, and its fault event stays one per cycle.
+
 Group contexts
 --------------
 
@@ -67,7 +109,7 @@ aborted group, so the read sequence and the credits stay in step.
 A job whose input ingest ended early has no group with its last index. Ingest raises done
 with ``done_cut`` once the normalizer is idle, so every group it read holds a context by
 then, and the job queue finishes the job when the packer reports that its slot holds no
-context.
+context and no status of the slot is pending.
 
 Latencies and intervals
 -----------------------

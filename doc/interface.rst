@@ -619,6 +619,7 @@ Fault counter increment and write        The counter reads zero afterwards
 Two faults in one cycle                  Both counted, the lower code captured
 Descriptor with the ID of a held slot    Rejected as DESC_DUP_ID
 JOB_SUBMIT and a ring descriptor (CPE)   The APB submit is entered first, the ring descriptor later
+ABORT and a ring descriptor (CPE)        The abort is judged first, the descriptor enters 2 or more cycles after it
 RING_TAIL write during a descriptor read The read completes, the new tail is used from the next cycle
 HALTED cleared as a fetch error halts    The ring stays halted
 Abort and the last status block response Too late, as the job's last status beat is still offered

@@ -25,11 +25,14 @@ module pmd_core
     output logic                    pslverr,
     output logic                    irq,
 
-    pmd_axis_if.sink   ch,
-    pmd_axis_if.sink   re,
-    pmd_axis_if.source llr,
-    pmd_ring_if.regs   ring,
-    pmd_fault_if.sink  fault_dma
+    pmd_axis_if.sink     ch,
+    pmd_axis_if.sink     re,
+    pmd_axis_if.source   llr,
+    pmd_job_if           job,
+    pmd_status_if.source group_status,
+    pmd_status_if.sink   retired,
+    pmd_ring_if.regs     ring,
+    pmd_fault_if.sink    fault_dma
 );
 
   localparam int unsigned KBEST_LANES = K_FAST_MAX / RE_INTERVAL;
@@ -52,22 +55,12 @@ module pmd_core
       .rst_n(rst_n)
   );
 
-  pmd_job_if job (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-
   pmd_abort_if abort_bus (
       .clk  (clk),
       .rst_n(rst_n)
   );
 
   pmd_table_if tables (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-
-  pmd_status_if status (
       .clk  (clk),
       .rst_n(rst_n)
   );
@@ -210,7 +203,7 @@ module pmd_core
       .fault_issue    (fault_issue),
       .fault_qrd      (fault_qrd),
       .fault_dma      (fault_dma),
-      .status         (status)
+      .status         (retired)
   );
 
   pmd_job_queue #(
@@ -223,7 +216,7 @@ module pmd_core
       .ctrl     (ctrl),
       .job      (job),
       .abort_bus(abort_bus),
-      .status   (status),
+      .status   (retired),
       .fault    (fault_queue)
   );
 
@@ -380,7 +373,7 @@ module pmd_core
       .info       (info),
       .param      (param),
       .llr        (llr),
-      .status     (status),
+      .status     (group_status),
       .release_bus(release_bus),
       .abort_bus  (abort_bus)
   );

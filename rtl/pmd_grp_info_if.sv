@@ -16,6 +16,7 @@ interface pmd_grp_info_if #(
   logic [GROUP_IDX_W-1:0] group_index;
   logic                   job_last;
   logic                   malformed;
+  logic                   bus_error;
   logic [            3:0] layers;
   mod_e                   modulation;
   logic [        K_W-1:0] k;
@@ -36,6 +37,7 @@ interface pmd_grp_info_if #(
       output group_index,
       output job_last,
       output malformed,
+      output bus_error,
       output layers,
       output modulation,
       output k,
@@ -57,6 +59,7 @@ interface pmd_grp_info_if #(
       input group_index,
       input job_last,
       input malformed,
+      input bus_error,
       input layers,
       input modulation,
       input k,

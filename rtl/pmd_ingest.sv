@@ -47,10 +47,12 @@ module pmd_ingest #(
   logic                            ch_head_valid;
   logic          [     AXIS_W-1:0] ch_head_data;
   logic                            ch_head_last;
+  logic                            ch_head_user;
   logic                            ch_pop;
   logic                            re_head_valid;
   logic          [     AXIS_W-1:0] re_head_data;
   logic                            re_head_last;
+  logic                            re_head_user;
   logic                            re_pop;
   header_t                         ch_header;
   header_t                         re_header;
@@ -72,6 +74,8 @@ module pmd_ingest #(
   // Current group
   logic                            group_open;
   logic                            group_malformed;
+  logic                            group_bus_error;
+  logic                            group_zero;
   stream_state_e                   ch_state;
   stream_state_e                   re_state;
   logic          [     BEAT_W-1:0] ch_beat;
@@ -138,6 +142,7 @@ module pmd_ingest #(
       .head_valid(ch_head_valid),
       .head_data (ch_head_data),
       .head_last (ch_head_last),
+      .head_user (ch_head_user),
       .pop       (ch_pop)
   );
 
@@ -148,6 +153,7 @@ module pmd_ingest #(
       .head_valid(re_head_valid),
       .head_data (re_head_data),
       .head_last (re_head_last),
+      .head_user (re_head_user),
       .pop       (re_pop)
   );
 
@@ -238,6 +244,9 @@ module pmd_ingest #(
     re_pop = re_stray_drop || (decide && (re_class == CLASS_MATCH)) || re_payload_take ||
         re_drop_take;
   end
+
+  // A read error zeroes the group's output as a malformed packet does
+  assign group_zero = group_malformed || group_bus_error;
 
   // Close a group once neither stream is in its payload
   assign record_valid = group_open && (ch_state != STREAM_PAYLOAD) && (re_state != STREAM_PAYLOAD);
@@ -331,6 +340,7 @@ module pmd_ingest #(
       re_state        <= STREAM_HEAD;
       group_open      <= 1'b0;
       group_malformed <= 1'b0;
+      group_bus_error <= 1'b0;
     end else begin
       // A cut group drops the rest of its packets like a malformed one
       ch_state <= stream_next(
@@ -358,12 +368,16 @@ module pmd_ingest #(
       if (decide) begin
         group_open      <= 1'b1;
         group_malformed <= ahead || header_length_bad;
+        group_bus_error <= 1'b0;
       end else begin
         if (close || abort_cut) begin
           group_open <= 1'b0;
         end
         if (malformed_now) begin
           group_malformed <= 1'b1;
+        end
+        if ((ch_payload_take && ch_head_user) || (re_payload_take && re_head_user)) begin
+          group_bus_error <= 1'b1;
         end
       end
     end
@@ -431,7 +445,7 @@ module pmd_ingest #(
       write_pointer <= commit_pointer;
     end else if (close) begin
       re_lane <= '0;
-      if (group_malformed) begin
+      if (group_zero) begin
         write_pointer <= commit_pointer;
       end else begin
         commit_pointer <= write_pointer;
@@ -483,7 +497,8 @@ module pmd_ingest #(
       .bank_busy         (bank_busy),
       .record_valid      (record_valid),
       .record_ready      (record_ready),
-      .record_malformed  (group_malformed),
+      .record_malformed  (group_zero),
+      .record_bus_error  (group_bus_error),
       .record_desc       (job_desc),
       .record_slot       (job_slot),
       .record_group_index(expected_group),

@@ -9,6 +9,7 @@ module pmd_ingest_skid (
     output logic                       head_valid,
     output logic [pmd_pkg::AXIS_W-1:0] head_data,
     output logic                       head_last,
+    output logic                       head_user,
     input  logic                       pop
 );
 
@@ -16,6 +17,7 @@ module pmd_ingest_skid (
 
   logic [AXIS_W-1:0] entry_data  [2];
   logic              entry_last  [2];
+  logic              entry_user  [2];
   logic [       1:0] count;
   logic              write_index;
   logic              read_index;
@@ -31,12 +33,14 @@ module pmd_ingest_skid (
   assign head_valid = count != 2'd0;
   assign head_data = entry_data[read_index];
   assign head_last = entry_last[read_index];
+  assign head_user = entry_user[read_index];
 
   // Store beats
   always_ff @(posedge clk) begin
     if (push) begin
       entry_data[write_index] <= stream.tdata;
       entry_last[write_index] <= stream.tlast;
+      entry_user[write_index] <= stream.tuser[0];
     end
   end
 
@@ -56,9 +60,5 @@ module pmd_ingest_skid (
       end
     end
   end
-
-  // tuser carries nothing on the input streams
-  logic unused_user;
-  assign unused_user = ^stream.tuser;
 
 endmodule

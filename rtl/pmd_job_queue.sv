@@ -187,9 +187,12 @@ module pmd_job_queue
   assign status_take = status.valid && slot_running[status.slot];
 
   // Finish a job cut at ingest once its last context is freed
+  // A group whose status beat has left the core but not yet reached memory
+  // still counts, so that the record follows the job's last status block.
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
-      cut_drained[slot] = slot_running[slot] && input_cut[slot] && !abort_bus.slot_busy[slot];
+      cut_drained[slot] = slot_running[slot] && input_cut[slot] && !abort_bus.slot_busy[slot] &&
+          !status.pending[slot];
     end
   end
 

@@ -19,6 +19,7 @@ module pmd_normalize #(
     input  logic                                      record_valid,
     output logic                                      record_ready,
     input  logic                                      record_malformed,
+    input  logic                                      record_bus_error,
     input  pmd_pkg::desc_t                            record_desc,
     input  logic           [     pmd_pkg::SLOT_W-1:0] record_slot,
     input  logic           [pmd_pkg::GROUP_IDX_W-1:0] record_group_index,
@@ -66,6 +67,7 @@ module pmd_normalize #(
 
   // Group being normalized
   logic                              group_malformed;
+  logic                              group_bus_error;
   logic        [       JOB_ID_W-1:0] group_job_id;
   logic        [                3:0] group_layers;
   mod_e                              group_modulation;
@@ -196,6 +198,7 @@ module pmd_normalize #(
   always_ff @(posedge clk) begin
     if (accept) begin
       group_malformed  <= record_malformed;
+      group_bus_error  <= record_bus_error;
       group_job_id     <= record_desc.job_id;
       group_layers     <= record_desc.layers;
       group_modulation <= record_desc.modulation;
@@ -294,6 +297,7 @@ module pmd_normalize #(
       info.group_index <= group_index;
       info.job_last    <= group_job_last;
       info.malformed   <= group_malformed;
+      info.bus_error   <= group_bus_error;
       info.layers      <= group_layers;
       info.modulation  <= group_modulation;
       info.k           <= group_k;

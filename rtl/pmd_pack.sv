@@ -33,6 +33,7 @@ module pmd_pack
   logic       [   GROUP_IDX_W-1:0] ctx_group_index    [    CTX];
   logic                            ctx_job_last       [    CTX];
   logic                            ctx_malformed      [    CTX];
+  logic                            ctx_bus_error      [    CTX];
   logic       [               3:0] ctx_layers         [    CTX];
   logic       [               2:0] ctx_bits           [    CTX];
   logic       [    RE_BYTES_W-1:0] ctx_re_bytes       [    CTX];
@@ -89,6 +90,7 @@ module pmd_pack
       ctx_group_index[info.ctx] <= info.group_index;
       ctx_job_last[info.ctx] <= info.job_last;
       ctx_malformed[info.ctx] <= info.malformed;
+      ctx_bus_error[info.ctx] <= info.bus_error;
       ctx_layers[info.ctx] <= info.layers;
       ctx_bits[info.ctx] <= 3'(bits_per_symbol(info.modulation));
       ctx_re_bytes[info.ctx] <= RE_BYTES_W'(info.layers) * RE_BYTES_W'(bits_per_symbol(
@@ -269,6 +271,8 @@ module pmd_pack
       .drain_ctx            (drain_ctx),
       .group_held           (ctx_held[drain_ctx]),
       .group_malformed      (ctx_malformed[drain_ctx]),
+      .group_bus_error      (ctx_bus_error[drain_ctx]),
+      .group_slot           (ctx_slot[drain_ctx]),
       .group_re_count       (ctx_re_count[drain_ctx]),
       .group_re_bytes       (ctx_re_bytes[drain_ctx]),
       .group_job_id         (ctx_job_id[drain_ctx]),

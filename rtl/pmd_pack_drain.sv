@@ -15,6 +15,8 @@ module pmd_pack_drain
     output logic       [      CTX_W-1:0] drain_ctx,
     input  logic                         group_held,
     input  logic                         group_malformed,
+    input  logic                         group_bus_error,
+    input  logic       [     SLOT_W-1:0] group_slot,
     input  logic       [ RE_COUNT_W-1:0] group_re_count,
     input  logic       [ RE_BYTES_W-1:0] group_re_bytes,
     input  logic       [   JOB_ID_W-1:0] group_job_id,
@@ -63,13 +65,14 @@ module pmd_pack_drain
   typedef struct packed {
     logic [AXIS_W-1:0] data;
     logic              last;
-    logic              user;
+    llr_user_t         user;
   } beat_t;
 
   // Group being drained
   logic         [     ROB_W-1:0] drain_seq;
   logic                          group_active;
   logic                          group_zero;
+  logic                          group_failed;
   logic         [RE_BYTES_W-1:0] group_bytes;
   logic         [RE_COUNT_W-1:0] fetch_left;
   logic         [RE_COUNT_W-1:0] append_left;
@@ -179,6 +182,7 @@ module pmd_pack_drain
       drain_seq     <= '0;
       group_active  <= 1'b0;
       group_zero    <= 1'b0;
+      group_failed  <= 1'b0;
       group_bytes   <= '0;
       fetch_left    <= '0;
       append_left   <= '0;
@@ -190,6 +194,7 @@ module pmd_pack_drain
       if (start) begin
         group_active <= 1'b1;
         group_zero   <= group_malformed;
+        group_failed <= group_bus_error;
         group_bytes  <= group_re_bytes;
         fetch_left   <= group_re_count;
         append_left  <= group_re_count;
@@ -246,7 +251,7 @@ module pmd_pack_drain
     if (cut) begin
       status_word.code = GRP_ABORTED;
     end else if (group_zero) begin
-      status_word.code = GRP_MALFORMED;
+      status_word.code = group_failed ? GRP_BUS_ERROR : GRP_MALFORMED;
     end else begin
       status_word.code             = GRP_OK;
       status_word.flags            = group_flags;
@@ -262,7 +267,9 @@ module pmd_pack_drain
   always_comb begin
     fifo_in.data = status_emit ? AXIS_W'(status_word) : acc_bytes[AXIS_W-1:0];
     fifo_in.last = status_emit;
-    fifo_in.user = status_emit;
+    fifo_in.user.status = status_emit;
+    fifo_in.user.slot = group_slot;
+    fifo_in.user.group_index = group_index;
   end
 
   assign fifo_pop = llr.tvalid && llr.tready;
@@ -271,8 +278,9 @@ module pmd_pack_drain
   // Only the beat behind the offered one is changed, because an offered beat
   // must stay stable until its handshake.
   assign head = fifo[fifo_read_ptr];
-  assign tail_ctx = head.user ? free_ctx + 1'b1 : free_ctx;
-  assign tail_rewrite = fifo_count == 2'(FIFO_DEPTH) && fifo[!fifo_read_ptr].user && tail_aborted;
+  assign tail_ctx = head.user.status ? free_ctx + 1'b1 : free_ctx;
+  assign tail_rewrite = fifo_count == 2'(FIFO_DEPTH) && fifo[!fifo_read_ptr].user.status &&
+      tail_aborted;
 
   always_comb begin
     tail_word                 = status_word_t'(fifo[!fifo_read_ptr].data);
@@ -316,8 +324,8 @@ module pmd_pack_drain
   assign llr.tuser = head.user;
 
   // Release the context after its status beat has left
-  assign free_now = fifo_pop && head.user;
-  assign status_offered = llr.tvalid && head.user;
+  assign free_now = fifo_pop && head.user.status;
+  assign status_offered = llr.tvalid && head.user.status;
   assign sent_code = grp_code_e'(head.data[3:0]);
 
   always_ff @(posedge clk) begin
@@ -345,5 +353,8 @@ module pmd_pack_drain
       status.re_count <= free_re_count;
     end
   end
+
+  // Report nothing pending, because the pulse follows the beat out of the core
+  assign status.pending = '0;
 
 endmodule

@@ -150,9 +150,10 @@ module pmd_regs
   logic                            capture_clear;
   logic                            stat_clear;
   logic                            submit_refused;
+  logic                            ring_submit;
   logic                            unused_inputs;
 
-  assign unused_inputs = ^{paddr[1:0], pprot, status.slot, status.job_last};
+  assign unused_inputs = ^{paddr[1:0], pprot, status.slot, status.job_last, status.pending};
 
   // Zero-wait slave, held off only in reset
   assign pready = rst_n;
@@ -193,18 +194,25 @@ module pmd_regs
   assign stat_clear = write_access && address == ADDR_STAT_CLEAR && pstrb[0] && pwdata[0];
 
   // Hand commands to the job queue
-  assign ctrl.submit_valid = submit_write;
+  // A ring descriptor waits while an APB submit or abort is written or an abort
+  // is being judged, because the queue takes one command of each kind at a
+  // time and would otherwise drop the abort fault behind a rejected descriptor.
+  assign ring_submit = CPE && ring.submit_valid && ctrl.submit_accept && !submit_write &&
+      !abort_write && !ctrl.abort_done;
+  assign ctrl.submit_valid = submit_write || ring_submit;
   assign ctrl.abort_valid = abort_write;
   assign ctrl.abort_id = pwdata[JOB_ID_W-1:0];
   assign ctrl.completion_pop = read_access && address == ADDR_COMPLETION && ctrl.completion.valid;
   always_comb begin
     for (int index = 0; index < DESC_WORDS; index++) begin
-      ctrl.submit_image[index] = staging[index];
+      ctrl.submit_image[index] = ring_submit ? ring.submit_image[index] : staging[index];
     end
   end
 
-  assign submit_refused = submit_write && !ctrl.submit_accept;
-  assign pslverr        = access && (!mapped || submit_refused);
+  assign submit_refused     = submit_write && !ctrl.submit_accept;
+  assign ring.submit_accept = ring_submit;
+  assign ring.slot_free     = CPE && ctrl.submit_accept;
+  assign pslverr            = access && (!mapped || submit_refused);
 
   // Read mux
   always_comb begin

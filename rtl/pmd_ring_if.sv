@@ -8,23 +8,23 @@ interface pmd_ring_if (
   import pmd_pkg::*;
 
   // Ring set-up from firmware
-  logic                                         enable;
-  logic [AXI_ADDR_W-1:0]                        base;
-  logic [RING_INDEX_W-1:0]                      size;
-  logic [RING_INDEX_W-1:0]                      tail;
-  logic                                         halted;
+  logic                                    enable;
+  logic [  AXI_ADDR_W-1:0]                 base;
+  logic [RING_INDEX_W-1:0]                 size;
+  logic [RING_INDEX_W-1:0]                 tail;
+  logic                                    halted;
 
   // Ring progress from the DMA, halt as a one-cycle pulse
-  logic [RING_INDEX_W-1:0]                      head;
-  logic                                         halt;
+  logic [RING_INDEX_W-1:0]                 head;
+  logic                                    halt;
 
   // Descriptor fetched from the ring, entered as a submit would be
   // submit_image is held with submit_valid until submit_accept. An APB
   // submit in the same cycle goes first and the ring descriptor waits.
-  logic                                         slot_free;
-  logic                                         submit_valid;
+  logic                                    slot_free;
+  logic                                    submit_valid;
   logic [  DESC_WORDS-1:0][APB_DATA_W-1:0] submit_image;
-  logic                                         submit_accept;
+  logic                                    submit_accept;
 
   modport regs(
       output enable,

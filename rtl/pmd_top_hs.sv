@@ -54,8 +54,20 @@ module pmd_top_hs
 
   pmd_axis_if #(
       .DATA_W(AXIS_W),
-      .USER_W(1)
+      .USER_W(LLR_USER_W)
   ) llr (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  pmd_job_if job (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  // A status beat has left the block once it leaves the core, so one instance
+  // serves both status ports
+  pmd_status_if status (
       .clk  (clk),
       .rst_n(rst_n)
   );
@@ -71,28 +83,37 @@ module pmd_top_hs
   );
 
   // Map the input streams
-  assign ch.tvalid             = ch_tvalid;
-  assign ch.tdata              = ch_tdata;
-  assign ch.tlast              = ch_tlast;
-  assign ch.tuser              = 1'b0;
-  assign ch_tready             = ch.tready;
+  assign ch.tvalid = ch_tvalid;
+  assign ch.tdata  = ch_tdata;
+  assign ch.tlast  = ch_tlast;
+  assign ch.tuser  = 1'b0;
+  assign ch_tready = ch.tready;
 
-  assign re.tvalid             = re_tvalid;
-  assign re.tdata              = re_tdata;
-  assign re.tlast              = re_tlast;
-  assign re.tuser              = 1'b0;
-  assign re_tready             = re.tready;
+  assign re.tvalid = re_tvalid;
+  assign re.tdata  = re_tdata;
+  assign re.tlast  = re_tlast;
+  assign re.tuser  = 1'b0;
+  assign re_tready = re.tready;
 
-  // Map the LLR stream
-  assign llr_tvalid            = llr.tvalid;
-  assign llr_tdata             = llr.tdata;
-  assign llr_tlast             = llr.tlast;
-  assign llr_tuser             = llr.tuser;
-  assign llr.tready            = llr_tready;
+  // Map the LLR stream, keeping only the status marker of the sideband
+  llr_user_t llr_user;
+
+  assign llr_user   = llr_user_t'(llr.tuser);
+  assign llr_tvalid = llr.tvalid;
+  assign llr_tdata  = llr.tdata;
+  assign llr_tlast  = llr.tlast;
+  assign llr_tuser  = llr_user.status;
+  assign llr.tready = llr_tready;
+
+  // The slot and group index serve only the CPE DMA
+  logic unused_sideband;
+  assign unused_sideband       = ^{llr_user.slot, llr_user.group_index};
 
   // Tie off the descriptor ring and DMA faults, which only the CPE build has
   assign ring.head             = '0;
   assign ring.halt             = 1'b0;
+  assign ring.submit_valid     = 1'b0;
+  assign ring.submit_image     = '0;
   assign fault_dma.valid       = 1'b0;
   assign fault_dma.code        = FAULT_NONE;
   assign fault_dma.job_id      = '0;
@@ -106,24 +127,27 @@ module pmd_top_hs
       .MIN_RBS    (MIN_RBS_HS),
       .CPE        (1'b0)
   ) u_core (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .psel     (psel),
-      .penable  (penable),
-      .pwrite   (pwrite),
-      .paddr    (paddr),
-      .pwdata   (pwdata),
-      .pstrb    (pstrb),
-      .pprot    (pprot),
-      .prdata   (prdata),
-      .pready   (pready),
-      .pslverr  (pslverr),
-      .irq      (irq),
-      .ch       (ch),
-      .re       (re),
-      .llr      (llr),
-      .ring     (ring),
-      .fault_dma(fault_dma)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .psel        (psel),
+      .penable     (penable),
+      .pwrite      (pwrite),
+      .paddr       (paddr),
+      .pwdata      (pwdata),
+      .pstrb       (pstrb),
+      .pprot       (pprot),
+      .prdata      (prdata),
+      .pready      (pready),
+      .pslverr     (pslverr),
+      .irq         (irq),
+      .ch          (ch),
+      .re          (re),
+      .llr         (llr),
+      .job         (job),
+      .group_status(status),
+      .retired     (status),
+      .ring        (ring),
+      .fault_dma   (fault_dma)
   );
 
 endmodule

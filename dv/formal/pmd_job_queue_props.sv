@@ -24,7 +24,8 @@ module pmd_job_queue_props
     input logic [           3:0]                 status_code,
     input logic                                  status_job_last,
     input logic                                  status_kbest,
-    input logic [RE_COUNT_W-1:0]                 status_re_count
+    input logic [RE_COUNT_W-1:0]                 status_re_count,
+    input logic [     SLOTS-1:0]                 status_pending
 );
 
   localparam int unsigned NR = CPE ? NR_CPE : NR_HS;
@@ -73,6 +74,7 @@ module pmd_job_queue_props
   assign u_status.job_last         = status_job_last;
   assign u_status.kbest            = status_kbest;
   assign u_status.re_count         = status_re_count;
+  assign u_status.pending          = status_pending;
 
   pmd_job_queue #(
       .NR    (NR),
@@ -123,6 +125,7 @@ module pmd_job_queue_props
       .done_slot        (u_job.done_slot),
       .done_cut         (u_job.done_cut),
       .context_held     (u_abort.slot_busy),
+      .status_pending   (u_status.pending),
       .last_offered     (u_abort.last_offered),
       .last_offered_slot(u_abort.last_offered_slot),
       .fault_valid      (u_fault.valid),

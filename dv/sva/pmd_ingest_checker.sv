@@ -15,10 +15,12 @@ module pmd_ingest_checker #(
     input logic        ch_tready,
     input logic [63:0] ch_tdata,
     input logic        ch_tlast,
+    input logic        ch_tuser,
     input logic        re_tvalid,
     input logic        re_tready,
     input logic [63:0] re_tdata,
     input logic        re_tlast,
+    input logic        re_tuser,
 
     // QRD handshake and payload
     input logic                                   qrd_valid,
@@ -88,12 +90,33 @@ module pmd_ingest_checker #(
 
   // Sources hold a beat until it is taken
   a_ch_valid_held :
-  assert property (ch_tvalid && !ch_tready |=> ch_tvalid && $stable(ch_tdata) && $stable(ch_tlast))
+  assert property (ch_tvalid && !ch_tready |=> ch_tvalid && $stable(
+      ch_tdata
+  ) && $stable(
+      ch_tlast
+  ) && $stable(
+      ch_tuser
+  ))
   else $error("channel beat changed before it was taken");
 
   a_re_valid_held :
-  assert property (re_tvalid && !re_tready |=> re_tvalid && $stable(re_tdata) && $stable(re_tlast))
+  assert property (re_tvalid && !re_tready |=> re_tvalid && $stable(
+      re_tdata
+  ) && $stable(
+      re_tlast
+  ) && $stable(
+      re_tuser
+  ))
   else $error("RE beat changed before it was taken");
+
+  // Read errors are marked on a packet's last beat only
+  a_ch_user_on_last :
+  assert property (ch_tvalid && ch_tuser |-> ch_tlast)
+  else $error("channel read error mark on a beat without tlast");
+
+  a_re_user_on_last :
+  assert property (re_tvalid && re_tuser |-> re_tlast)
+  else $error("RE read error mark on a beat without tlast");
 
   // The QRD offer holds until taken
   a_qrd_valid_held :

@@ -37,6 +37,7 @@ bind pmd_job_queue pmd_job_queue_checker #(
     .done_slot        (job.done_slot),
     .done_cut         (job.done_cut),
     .context_held     (abort_bus.slot_busy),
+    .status_pending   (status.pending),
     .last_offered     (abort_bus.last_offered),
     .last_offered_slot(abort_bus.last_offered_slot),
     .fault_valid      (fault.valid),

@@ -37,6 +37,7 @@ module pmd_job_queue_checker
     input  logic        [    SLOT_W-1:0]                 done_slot,
     input  logic                                         done_cut,
     input  logic        [     SLOTS-1:0]                 context_held,
+    input  logic        [     SLOTS-1:0]                 status_pending,
     input  logic                                         last_offered,
     input  logic        [    SLOT_W-1:0]                 last_offered_slot,
     input  logic                                         fault_valid,
@@ -87,6 +88,7 @@ module pmd_job_queue_checker
   logic        [    SLOT_W:0] running_count;
   logic                       status_known;
   logic                       cut_known;
+  logic        [   SLOTS-1:0] running_slots;
   logic                       slot_busy;
   logic                       start_take;
   logic                       pop_take;
@@ -193,6 +195,7 @@ module pmd_job_queue_checker
     running_count = '0;
     status_known  = 1'b0;
     cut_known     = 1'b0;
+    running_slots = '0;
     slot_busy     = 1'b0;
     for (int index = SLOTS - 1; index >= 0; index--) begin
       if (index < 32'(pend_count) && !pend[index].rejected && !pend[index].queued_abort) begin
@@ -204,6 +207,7 @@ module pmd_job_queue_checker
         end else if (!pend[index].finished) begin
           running_count = running_count + 1'b1;
           if (status_valid && status_slot == pend[index].slot) status_known = 1'b1;
+          running_slots[pend[index].slot] = 1'b1;
           if (done_slot == pend[index].slot && pend[index].aborted && !pend[index].cut) begin
             cut_known = 1'b1;
           end
@@ -249,11 +253,13 @@ module pmd_job_queue_checker
         end
 
         // An input cut by an abort ends the job once its slot holds no context
+        // and has no status on its way to memory
         if (done_valid && done_cut && pend[index].started && !pend[index].finished &&
             done_slot == pend[index].slot) begin
           pend_next[index].cut = 1'b1;
         end
-        if (pend[index].cut && !pend[index].finished && !context_held[pend[index].slot]) begin
+        if (pend[index].cut && !pend[index].finished && !context_held[pend[index].slot] &&
+            !status_pending[pend[index].slot]) begin
           pend_next[index].finished = 1'b1;
         end
       end
@@ -349,15 +355,20 @@ module pmd_job_queue_checker
   assign fault_ok = fault_valid == fault_expected &&
       (!fault_valid || fault_code == fault_expected_code && fault_job_id == fault_expected_id);
 
-  // Legal stimulus: one APB access at a time, status only for running jobs, an
-  // input cut only for a running job that was aborted
+  // Legal stimulus: one APB access at a time, status and pending groups only for
+  // running jobs, an input cut only for a running job that was aborted
   assign env_legal = !(submit_valid && (abort_valid || abort_pending)) &&
       !(abort_valid && abort_pending) && (!status_valid || status_known) &&
-      (!(done_valid && done_cut) || cut_known);
+      (status_pending & ~running_slots) == '0 && (!(done_valid && done_cut) || cut_known);
 
   a_env_legal :
   assert property (@(posedge clk) !checking || env_legal)
-  else $error("illegal stimulus: overlapping commands, or status for idle slot %0d", status_slot);
+  else
+    $error(
+        "illegal stimulus: overlapping commands, status for slot %0d or pending %b of idle slots",
+        status_slot,
+        status_pending & ~running_slots
+    );
 
   // Slots and completion FIFO
   a_accept :

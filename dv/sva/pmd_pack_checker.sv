@@ -14,16 +14,18 @@ module pmd_pack_checker
     input logic                      info_valid,
     input logic      [    CTX_W-1:0] info_ctx,
     input logic                      info_malformed,
+    input logic                      info_bus_error,
     input logic                      param_valid,
     input logic      [    CTX_W-1:0] param_ctx,
     input logic                      llr_tvalid,
     input logic                      llr_tready,
     input logic      [   AXIS_W-1:0] llr_tdata,
     input logic                      llr_tlast,
-    input logic                      llr_tuser,
+    input llr_user_t                 llr_tuser,
     input logic                      status_valid,
     input grp_code_e                 status_code,
     input logic      [   SLOT_W-1:0] status_slot,
+    input logic      [    SLOTS-1:0] status_pending,
     input logic      [    SLOTS-1:0] job_aborted,
     input logic                      ctx_free,
     input logic                      rob_free,
@@ -41,20 +43,22 @@ module pmd_pack_checker
   localparam int unsigned QUEUE_W = $clog2(QUEUE_DEPTH);
 
   // Shadow of each entry's tag, and of each context's state
-  logic    [     CTX_W-1:0] entry_ctx      [ROB_DEPTH];
-  logic    [RE_COUNT_W-1:0] entry_re_index [ROB_DEPTH];
-  logic    [       CTX-1:0] ctx_malformed;
-  logic    [       CTX-1:0] ctx_param_seen;
-  logic    [     CTX_W-1:0] alloc_ctx;
-  logic    [     CTX_W-1:0] read_ctx;
-  logic    [RE_COUNT_W-1:0] reads_in_group;
+  logic      [     CTX_W-1:0] entry_ctx      [ROB_DEPTH];
+  logic      [RE_COUNT_W-1:0] entry_re_index [ROB_DEPTH];
+  logic      [       CTX-1:0] ctx_malformed;
+  logic      [       CTX-1:0] ctx_param_seen;
+  logic      [     CTX_W-1:0] alloc_ctx;
+  logic      [     CTX_W-1:0] read_ctx;
+  logic                       in_group;
+  llr_user_t                  group_user;
+  logic      [RE_COUNT_W-1:0] reads_in_group;
 
   // Seqs in order per detector, from input to reorder buffer write
-  logic    [     ROB_W-1:0] order_seq      [        2] [QUEUE_DEPTH];
-  logic    [   QUEUE_W-1:0] order_head     [        2];
-  logic    [   QUEUE_W-1:0] order_tail     [        2];
-  logic                     source_valid   [        2];
-  re_tag_t                  source_tag     [        2];
+  logic      [     ROB_W-1:0] order_seq      [        2] [QUEUE_DEPTH];
+  logic      [   QUEUE_W-1:0] order_head     [        2];
+  logic      [   QUEUE_W-1:0] order_tail     [        2];
+  logic                       source_valid   [        2];
+  re_tag_t                    source_tag     [        2];
 
   assign source_valid[0] = lmmse_valid;
   assign source_valid[1] = kbest_valid;
@@ -72,6 +76,9 @@ module pmd_pack_checker
     if (info_valid) begin
       ctx_malformed[info_ctx] <= info_malformed;
     end
+    if (llr_tvalid && llr_tready) begin
+      group_user <= llr_tuser;
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -80,6 +87,7 @@ module pmd_pack_checker
       alloc_ctx      <= '0;
       read_ctx       <= '0;
       reads_in_group <= '0;
+      in_group       <= 1'b0;
       for (int source = 0; source < 2; source++) begin
         order_head[source] <= '0;
         order_tail[source] <= '0;
@@ -91,6 +99,9 @@ module pmd_pack_checker
       end
       if (param_valid) begin
         ctx_param_seen[param_ctx] <= 1'b1;
+      end
+      if (llr_tvalid && llr_tready) begin
+        in_group <= !llr_tuser.status;
       end
       if (rob_read) begin
         read_ctx       <= drain_ctx;
@@ -132,8 +143,34 @@ module pmd_pack_checker
   else $error("llr beat changed while stalled");
 
   a_last_on_status :
-  assert property (llr_tvalid |-> llr_tlast == llr_tuser)
-  else $error("tlast and tuser differ");
+  assert property (llr_tvalid |-> llr_tlast == llr_tuser.status)
+  else $error("tlast and the status marker differ");
+
+  // Sideband names the group of every beat
+  a_sideband_index :
+  assert property (llr_tvalid && llr_tuser.status |-> llr_tuser.group_index == llr_tdata[39:24])
+  else
+    $error("status beat of group %0d marked as group %0d", llr_tdata[39:24], llr_tuser.group_index);
+
+  a_sideband_steady :
+  assert property (llr_tvalid && in_group |->
+      llr_tuser.slot == group_user.slot && llr_tuser.group_index == group_user.group_index)
+  else $error("sideband changed inside a group");
+
+  a_status_slot :
+  assert property (status_valid |-> status_slot == $past(llr_tuser.slot))
+  else
+    $error(
+        "status pulse for slot %0d after a beat of slot %0d", status_slot, $past(llr_tuser.slot)
+    );
+
+  a_nothing_pending :
+  assert property (status_pending == '0)
+  else $error("packer reports pending status");
+
+  a_bus_error_malformed :
+  assert property (info_valid && info_bus_error |-> info_malformed)
+  else $error("read error group %0d not zeroed", info_ctx);
 
   // Status, context and credit returns
   a_status_with_free :
@@ -141,7 +178,8 @@ module pmd_pack_checker
   else $error("status pulse and context release differ");
 
   a_status_code :
-  assert property (status_valid |-> status_code inside {GRP_OK, GRP_MALFORMED, GRP_ABORTED})
+  assert property (status_valid |-> status_code inside {GRP_OK, GRP_MALFORMED, GRP_ABORTED,
+      GRP_BUS_ERROR})
   else $error("status code %0d from the packer", status_code);
 
   // ABORTED only for aborted jobs, and with nothing but its identity
@@ -149,13 +187,13 @@ module pmd_pack_checker
   assert property (status_valid && status_code == GRP_ABORTED |-> job_aborted[status_slot])
   else $error("ABORTED status for slot %0d, whose job was not aborted", status_slot);
 
-  a_aborted_beat_empty :
-  assert property (llr_tvalid && llr_tuser && llr_tdata[3:0] == 4'(GRP_ABORTED) |->
+  a_failed_beat_empty :
+  assert property (llr_tvalid && llr_tuser.status && llr_tdata[3:0] != 4'(GRP_OK) |->
       llr_tdata[15:4] == '0 && llr_tdata[63:40] == '0)
-  else $error("ABORTED status beat with flags or counts");
+  else $error("status beat with code %0d carries flags or counts", llr_tdata[3:0]);
 
   a_status_after_beat :
-  assert property (status_valid |-> $past(llr_tvalid && llr_tready && llr_tuser))
+  assert property (status_valid |-> $past(llr_tvalid && llr_tready && llr_tuser.status))
   else $error("status pulse without a status beat");
 
   a_rob_free_after_read :
@@ -237,5 +275,8 @@ module pmd_pack_checker
 
   c_aborted_status :
   cover property (status_valid && status_code == GRP_ABORTED);
+
+  c_bus_error_status :
+  cover property (status_valid && status_code == GRP_BUS_ERROR);
 
 endmodule

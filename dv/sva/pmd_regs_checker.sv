@@ -15,6 +15,9 @@ module pmd_regs_checker
     input logic [           3:0] irq_status,
     input logic [           3:0] irq_enable,
     input logic                  submit_valid,
+    input logic                  ring_submit,
+    input logic                  ring_submit_valid,
+    input logic                  apb_submit,
     input logic                  submit_accept,
     input logic                  submit_overflow,
     input logic                  abort_valid,
@@ -70,8 +73,24 @@ module pmd_regs_checker
 
   // Commands only from a completing access
   a_submit_access :
-  assert property (disable iff (!reset_seen) submit_valid |-> pready && access_phase && pwrite)
+  assert property (disable iff (!reset_seen)
+      submit_valid && !ring_submit |-> pready && access_phase && pwrite)
   else $error("submit outside a write");
+
+  // Ring descriptors enter only in cycles free of APB commands, and only when held
+  a_ring_submit_alone :
+  assert property (ring_submit |-> ring_submit_valid && submit_accept && !apb_submit &&
+      !abort_valid && !$past(
+      abort_valid
+  ))
+  else $error("ring descriptor entered beside an APB command or without a free slot");
+
+  a_ring_submit_waits :
+  assert property (ring_submit_valid && !ring_submit |=> ring_submit_valid)
+  else $error("ring descriptor withdrawn before it was entered");
+
+  c_ring_submit_behind_apb :
+  cover property (ring_submit_valid && apb_submit ##1 ring_submit);
 
   a_abort_access :
   assert property (disable iff (!reset_seen) abort_valid |-> pready && access_phase && pwrite)

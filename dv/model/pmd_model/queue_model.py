@@ -221,6 +221,12 @@ class JobQueueModel:
             job.finished = True
         self._push()
 
+    def input_cut(self, job):
+        """Finish an aborted job whose input ended early, once none of its groups is left in the block."""
+        assert job.running and job.aborted, f"job {job.job_id} is not an aborted running job"
+        job.finished = True
+        self._push()
+
     def _push(self):
         for job in self.jobs:
             if job.pushed:

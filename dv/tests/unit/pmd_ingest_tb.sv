@@ -15,10 +15,12 @@ module pmd_ingest_tb #(
     output logic        ch_tready,
     input  logic [63:0] ch_tdata,
     input  logic        ch_tlast,
+    input  logic        ch_tuser,
     input  logic        re_tvalid,
     output logic        re_tready,
     input  logic [63:0] re_tdata,
     input  logic        re_tlast,
+    input  logic        re_tuser,
 
     // Job queue
     input  logic                                        job_start_valid,
@@ -64,6 +66,7 @@ module pmd_ingest_tb #(
     output logic [pmd_pkg::GROUP_IDX_W-1:0] info_group_index,
     output logic                            info_job_last,
     output logic                            info_malformed,
+    output logic                            info_bus_error,
     output logic [                     3:0] info_layers,
     output logic [                     1:0] info_modulation,
     output logic [        pmd_pkg::K_W-1:0] info_k,
@@ -208,12 +211,12 @@ module pmd_ingest_tb #(
   assign ch.tvalid = ch_tvalid;
   assign ch.tdata  = ch_tdata;
   assign ch.tlast  = ch_tlast;
-  assign ch.tuser  = '0;
+  assign ch.tuser  = ch_tuser;
   assign ch_tready = ch.tready;
   assign re.tvalid = re_tvalid;
   assign re.tdata  = re_tdata;
   assign re.tlast  = re_tlast;
-  assign re.tuser  = '0;
+  assign re.tuser  = re_tuser;
   assign re_tready = re.tready;
 
   // Job queue side
@@ -276,6 +279,7 @@ module pmd_ingest_tb #(
   assign info_group_index     = info.group_index;
   assign info_job_last        = info.job_last;
   assign info_malformed       = info.malformed;
+  assign info_bus_error       = info.bus_error;
   assign info_layers          = info.layers;
   assign info_modulation      = info.modulation;
   assign info_k               = info.k;

@@ -27,6 +27,8 @@ module pmd_job_queue_tb
     output logic [SLOTS*JOB_ID_W-1:0] pending_id,
     input  logic                      done_valid,
     input  logic [        SLOT_W-1:0] done_slot,
+    input  logic                      done_cut,
+    input  logic [         SLOTS-1:0] slot_busy,
     output logic                      job_abort_valid,
     output logic [        SLOT_W-1:0] job_abort_slot,
     input  logic                      status_valid,
@@ -35,6 +37,7 @@ module pmd_job_queue_tb
     input  logic                      status_job_last,
     input  logic                      status_kbest,
     input  logic [    RE_COUNT_W-1:0] status_re_count,
+    input  logic [         SLOTS-1:0] status_pending,
     output logic                      fault_valid,
     output logic [               3:0] fault_code,
     output logic [      JOB_ID_W-1:0] fault_job_id,
@@ -90,8 +93,8 @@ module pmd_job_queue_tb
   end
   assign u_job.done_valid          = done_valid;
   assign u_job.done_slot           = done_slot;
-  assign u_job.done_cut            = 1'b0;
-  assign u_abort.slot_busy         = '0;
+  assign u_job.done_cut            = done_cut;
+  assign u_abort.slot_busy         = slot_busy;
   assign u_abort.last_offered      = 1'b0;
   assign u_abort.last_offered_slot = '0;
   assign job_abort_valid           = u_job.abort_valid;
@@ -104,6 +107,7 @@ module pmd_job_queue_tb
   assign u_status.job_last         = status_job_last;
   assign u_status.kbest            = status_kbest;
   assign u_status.re_count         = status_re_count;
+  assign u_status.pending          = status_pending;
 
   // Quiet units that are not part of this bench
   for (genvar source = 1; source < 5; source++) begin : g_quiet_fault
@@ -119,9 +123,11 @@ module pmd_job_queue_tb
   assign u_tables.label_mod = MOD_QPSK;
   assign u_ring.head = '0;
   assign u_ring.halt = 1'b0;
+  assign u_ring.submit_valid = 1'b0;
+  assign u_ring.submit_image = '0;
   assign unused_outputs = ^{kbest_clk_force, u_tables.threshold, u_tables.axis_label,
                             u_tables.bit_map, u_ring.enable, u_ring.base, u_ring.size,
-                            u_ring.tail, u_ring.halted};
+                            u_ring.tail, u_ring.halted, u_ring.slot_free, u_ring.submit_accept};
 
   // Observe the queue's own fault events
   assign fault_valid = u_fault[0].valid;

@@ -28,6 +28,7 @@ module pmd_pack_tb
     input logic [GROUP_IDX_W-1:0] info_group_index,
     input logic                   info_job_last,
     input logic                   info_malformed,
+    input logic                   info_bus_error,
     input logic [            3:0] info_layers,
     input logic [            1:0] info_modulation,
     input logic [     GAIN_W-1:0] info_gain,
@@ -46,11 +47,13 @@ module pmd_pack_tb
     input logic                      param_recip_sat,
     input logic [NT_MAX*LAYER_W-1:0] param_perm,
 
-    output logic              llr_tvalid,
-    input  logic              llr_tready,
-    output logic [AXIS_W-1:0] llr_tdata,
-    output logic              llr_tlast,
-    output logic              llr_tuser,
+    output logic                   llr_tvalid,
+    input  logic                   llr_tready,
+    output logic [     AXIS_W-1:0] llr_tdata,
+    output logic                   llr_tlast,
+    output logic                   llr_tuser,
+    output logic [     SLOT_W-1:0] llr_slot,
+    output logic [GROUP_IDX_W-1:0] llr_group_index,
 
     output logic                  status_valid,
     output logic [    SLOT_W-1:0] status_slot,
@@ -58,6 +61,7 @@ module pmd_pack_tb
     output logic                  status_job_last,
     output logic                  status_kbest,
     output logic [RE_COUNT_W-1:0] status_re_count,
+    output logic [     SLOTS-1:0] status_pending,
 
     output logic ctx_free,
     output logic rob_free
@@ -94,7 +98,7 @@ module pmd_pack_tb
 
   pmd_axis_if #(
       .DATA_W(AXIS_W),
-      .USER_W(1)
+      .USER_W(LLR_USER_W)
   ) stream (
       .clk  (clk),
       .rst_n(rst_n)
@@ -135,6 +139,7 @@ module pmd_pack_tb
   assign info.group_index     = info_group_index;
   assign info.job_last        = info_job_last;
   assign info.malformed       = info_malformed;
+  assign info.bus_error       = info_bus_error;
   assign info.layers          = info_layers;
   assign info.modulation      = mod_e'(info_modulation);
   assign info.k               = '0;
@@ -202,17 +207,23 @@ module pmd_pack_tb
   );
 
   // Flatten the outputs
+  llr_user_t stream_user;
+
   assign llr_tvalid      = stream.tvalid;
   assign stream.tready   = llr_tready;
   assign llr_tdata       = stream.tdata;
   assign llr_tlast       = stream.tlast;
-  assign llr_tuser       = stream.tuser;
+  assign stream_user     = llr_user_t'(stream.tuser);
+  assign llr_tuser       = stream_user.status;
+  assign llr_slot        = stream_user.slot;
+  assign llr_group_index = stream_user.group_index;
   assign status_valid    = status.valid;
   assign status_slot     = status.slot;
   assign status_code     = status.code;
   assign status_job_last = status.job_last;
   assign status_kbest    = status.kbest;
   assign status_re_count = status.re_count;
+  assign status_pending  = status.pending;
   assign ctx_free        = release_bus.ctx_free;
   assign rob_free        = release_bus.rob_free;
 

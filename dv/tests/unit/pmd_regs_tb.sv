@@ -47,6 +47,10 @@ module pmd_regs_tb
     output logic                             ring_halted,
     input  logic [                      8:0] ring_head,
     input  logic                             ring_halt,
+    output logic                             ring_slot_free,
+    input  logic                             ring_submit_valid,
+    input  logic [DESC_WORDS*APB_DATA_W-1:0] ring_submit_image,
+    output logic                             ring_submit_accept,
     input  logic [                      4:0] fault_valid,
     input  logic [                  5*4-1:0] fault_code,
     input  logic [           5*JOB_ID_W-1:0] fault_job_id,
@@ -56,7 +60,8 @@ module pmd_regs_tb
     input  logic [                      3:0] status_code,
     input  logic                             status_job_last,
     input  logic                             status_kbest,
-    input  logic [           RE_COUNT_W-1:0] status_re_count
+    input  logic [           RE_COUNT_W-1:0] status_re_count,
+    input  logic [                SLOTS-1:0] status_pending
 );
 
   localparam int unsigned NR = CPE ? NR_CPE : NR_HS;
@@ -120,6 +125,14 @@ module pmd_regs_tb
   assign ring_halted               = u_ring.halted;
   assign u_ring.head               = ring_head;
   assign u_ring.halt               = ring_halt;
+  assign ring_slot_free            = u_ring.slot_free;
+  assign u_ring.submit_valid       = ring_submit_valid;
+  assign ring_submit_accept        = u_ring.submit_accept;
+  always_comb begin
+    for (int index = 0; index < DESC_WORDS; index++) begin
+      u_ring.submit_image[index] = ring_submit_image[APB_DATA_W*index+:APB_DATA_W];
+    end
+  end
 
   // Fault sources and group status
   for (genvar source = 0; source < 5; source++) begin : g_fault
@@ -135,6 +148,7 @@ module pmd_regs_tb
   assign u_status.job_last = status_job_last;
   assign u_status.kbest    = status_kbest;
   assign u_status.re_count = status_re_count;
+  assign u_status.pending  = status_pending;
 
   pmd_regs #(
       .NR    (NR),

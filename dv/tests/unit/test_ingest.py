@@ -101,11 +101,14 @@ class Packet:
     payload: list
     beats_field: int
     samples: tuple = None
+    read_error: bool = False
 
     def beats(self):
+        """Beats as (data, tlast, tuser), a read error marked on tlast only."""
         header = self.job_id | (self.group << 8) | (self.kind << 24) | (self.beats_field << 32)
         words = [header] + list(self.payload)
-        return [(word, index == len(words) - 1) for index, word in enumerate(words)]
+        last = len(words) - 1
+        return [(word, index == last, self.read_error and index == last) for index, word in enumerate(words)]
 
 
 def pack_samples(real, imag):
@@ -158,7 +161,7 @@ class Traffic:
         return 12 * job.rbs * self.nr // 2
 
     def group(self, job, group, channel=True, re=True, channel_style=None, re_style=None,
-              channel_fault=None, re_fault=None):
+              channel_fault=None, re_fault=None, channel_error=False, re_error=False):
         rng = self.rng
         h_re, h_im = make_channel(rng, self.nr, job.layers, channel_style)
         y_re, y_im = make_res(rng, self.nr, 12 * job.rbs, re_style, h_re, h_im)
@@ -167,10 +170,12 @@ class Traffic:
             samples_im = h_im.T.reshape(-1)
             packet = Packet(CHANNEL, job.job_id, group, pack_samples(samples_re, samples_im),
                             self.channel_beats(job), (h_re, h_im))
+            packet.read_error = channel_error
             self.streams[CHANNEL].append(damage(rng, packet, channel_fault))
         if re:
             packet = Packet(RE, job.job_id, group, pack_samples(y_re.reshape(-1), y_im.reshape(-1)),
                             self.re_beats(job), (y_re, y_im))
+            packet.read_error = re_error
             self.streams[RE].append(damage(rng, packet, re_fault))
 
     def full_job(self, job, **styles):
@@ -267,6 +272,7 @@ class GroupResult:
     yq: list = field(default_factory=list)
     sat_count: int = 0
     overflow: bool = False
+    bus_error: bool = False
 
 
 def classify(packet, kind, job, group, pending):
@@ -320,7 +326,10 @@ def resync(traffic):
                 packet.beats_field == length and len(packet.payload) == length
                 for packet, length in zip(packets, lengths)
             )
-            groups.append(GroupResult(job, group, not good, packets[0].samples, packets[1].samples))
+            # A read error on a whole packet zeroes the group without a packet fault
+            read_error = good and any(packet.read_error for packet in packets)
+            groups.append(GroupResult(job, group, not good or read_error, packets[0].samples,
+                                      packets[1].samples, bus_error=read_error))
             if not good:
                 faults.append((FAULT_PKT_LENGTH, job.job_id, group))
             heads[CHANNEL] += 1
@@ -388,6 +397,7 @@ class StreamDriver:
         self.tready = getattr(dut, f"{prefix}_tready")
         self.tdata = getattr(dut, f"{prefix}_tdata")
         self.tlast = getattr(dut, f"{prefix}_tlast")
+        self.tuser = getattr(dut, f"{prefix}_tuser")
         self.rng = rng
         self.beats = deque()
         self.valid = False
@@ -403,6 +413,7 @@ class StreamDriver:
         self.valid = False
         self.fire = False
         self.tvalid.value = 0
+        self.tuser.value = 0
 
     def sample(self):
         self.fire = self.valid and int(self.tready.value) == 1
@@ -416,12 +427,14 @@ class StreamDriver:
             self.valid = True
         self.tvalid.value = int(self.valid)
         if self.valid:
-            data, last = self.beats[0]
+            data, last, user = self.beats[0]
             self.tdata.value = data
             self.tlast.value = int(last)
+            self.tuser.value = int(user)
         else:
             self.tdata.value = self.rng.getrandbits(64)
             self.tlast.value = self.rng.getrandbits(1)
+            self.tuser.value = 0
 
 
 class Bench:
@@ -556,6 +569,7 @@ class Bench:
             "group": int(dut.info_group_index.value),
             "job_last": int(dut.info_job_last.value),
             "malformed": int(dut.info_malformed.value),
+            "bus_error": int(dut.info_bus_error.value),
             "layers": int(dut.info_layers.value),
             "modulation": int(dut.info_modulation.value),
             "k": int(dut.info_k.value),
@@ -687,7 +701,7 @@ class Bench:
         for name in ("ch_tvalid", "re_tvalid", "job_start_valid", "qrd_ready", "param_valid",
                      "ctx_free", "rob_free"):
             getattr(dut, name).value = 0
-        for name in ("ch_tdata", "re_tdata", "ch_tlast", "re_tlast", "job_id", "job_layers",
+        for name in ("ch_tdata", "re_tdata", "ch_tlast", "re_tlast", "ch_tuser", "re_tuser", "job_id", "job_layers",
                      "job_modulation", "job_k", "job_det_mode", "job_bank", "job_sigma",
                      "job_gain", "job_clip", "job_group_rbs", "job_group_count", "job_slot",
                      "job_placeholder", "job_pending_valid", "job_pending_id", "param_ctx",
@@ -779,6 +793,7 @@ class Expected:
                 "group": result.group,
                 "job_last": int(result.group == job.groups - 1),
                 "malformed": int(result.malformed),
+                "bus_error": int(result.bus_error),
                 "layers": job.layers,
                 "modulation": job.modulation,
                 "k": job.k,
@@ -1116,6 +1131,27 @@ async def sustained_rate(dut):
 
 
 @cocotb.test()
+async def read_error_marks(dut):
+    """Read errors marked on channel and RE packets zero their groups without a fault."""
+    build = _build()
+    rng = random.Random(cocotb.RANDOM_SEED + 5)
+    traffic = Traffic(build, rng)
+    marked = set()
+    for marks in ((True, False), (False, True), (True, True)):
+        job = traffic.job(groups=4)
+        for group in range(job.groups):
+            channel_error, re_error = marks if group % 2 == 1 else (False, False)
+            traffic.group(job, group, channel_error=channel_error, re_error=re_error)
+            if channel_error or re_error:
+                marked.add((job.job_id, group))
+    traffic.full_job(traffic.job(groups=2))
+    _, expected = await _run_traffic(dut, traffic, Knobs(), "read_error_marks")
+    failed = {(result.job.job_id, result.group) for result in expected.groups if result.bus_error}
+    assert failed == marked, f"read error groups {sorted(failed)}, marked {sorted(marked)}"
+    dut._log.info("read_error_marks: %d groups marked on the channel, the RE packet or both", len(marked))
+
+
+@cocotb.test()
 async def reset_mid_packet(dut):
     """Reset in the middle of packets, then a header in the first cycle after reset."""
     build = _build()
@@ -1212,7 +1248,14 @@ async def context_and_credit_limits(dut):
 
 # Pytest entry points
 
-TESTCASES = ["random_jobs", "resync_cases", "sustained_rate", "reset_mid_packet", "context_and_credit_limits"]
+TESTCASES = [
+    "random_jobs",
+    "resync_cases",
+    "sustained_rate",
+    "read_error_marks",
+    "reset_mid_packet",
+    "context_and_credit_limits",
+]
 
 
 @pytest.mark.parametrize("testcase", TESTCASES)

@@ -123,6 +123,9 @@ class QueueBench:
         dut.status_job_last.value = 0
         dut.status_kbest.value = 0
         dut.status_re_count.value = 0
+        dut.done_cut.value = 0
+        dut.slot_busy.value = 0
+        dut.status_pending.value = 0
 
     def reset_state(self):
         self.model = JobQueueModel(self.nr, self.cpe)
@@ -689,6 +692,57 @@ async def abort_cases(dut):
     assert await bench.apb.read(FAULT_COUNT + 4 * FAULT_ABORTED) == 5
     await bench.check_state()
     dut._log.info("abort cases checked, %d aborts towards ingest", len(bench.monitor.job_aborts))
+
+
+@cocotb.test()
+async def cut_job_waits_for_status_in_flight(dut):
+    """A job cut by an abort completes only after its last group status has left the block."""
+    rng = random.Random(cocotb.RANDOM_SEED + 2)
+    bench = await start_bench(dut)
+    descriptor = valid_descriptor(rng, 0x21, bench.cpe)
+    descriptor.group_count = 4
+    await bench.submit(descriptor)
+    job = await bench.start_job()
+    await bench.send_group()
+    slot, _ = bench.oldest_running()
+    assert await bench.abort(0x21)
+    await bench.check_state()
+
+    # Ingest ends the input while one group still holds a context
+    await FallingEdge(dut.clk)
+    dut.slot_busy.value = 1 << slot
+    dut.done_valid.value = 1
+    dut.done_slot.value = slot
+    dut.done_cut.value = 1
+    await FallingEdge(dut.clk)
+    dut.done_valid.value = 0
+    dut.done_cut.value = 0
+    bench.at_ingest = None
+
+    # The context is freed as the ABORTED beat leaves the core, but its status
+    # block is still on its way to memory
+    await FallingEdge(dut.clk)
+    dut.slot_busy.value = 0
+    dut.status_pending.value = 1 << slot
+    pushes = bench.monitor.pushes
+    for _ in range(40):
+        await FallingEdge(dut.clk)
+    assert bench.monitor.pushes == pushes, "record pushed while a status of the job was pending"
+    await bench.check_state()
+    dut._log.info("cut job held for 40 cycles while slot %d had a status pending", slot)
+
+    # The retired pulse comes with the pending bit still set, which clears after it
+    bench.drive_status(slot, GRP_ABORTED, False)
+    bench.model.group_status(job, GRP_ABORTED, False)
+    await FallingEdge(dut.clk)
+    bench.quiet_status()
+    dut.status_pending.value = 0
+    bench.model.input_cut(job)
+    await bench.settle()
+    assert bench.monitor.pushes == pushes + 1, "record not pushed after the last status left"
+    await bench.check_state()
+    assert await bench.pop() == record_word(JOB_ABORTED, 0x21, 1)
+    await bench.check_state()
 
 
 @cocotb.test()

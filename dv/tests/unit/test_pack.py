@@ -19,6 +19,7 @@ Q_MAX = 6
 LI_W = 24
 LLRS_PER_BEAT = 8
 STATUS_MALFORMED = 1
+STATUS_BUS_ERROR = 3
 LI_LIMIT = 1 << (LI_W - 1)
 
 
@@ -65,8 +66,12 @@ class Group:
         self.recip_sat = rng.random() < 0.1
         self.missing_rate = 0.2
         self.y_overflow_rate = 0.05
+        self.bus_error = False
         for name, value in overrides.items():
             setattr(self, name, value)
+        # Ingest marks a group with a read error malformed as well, so it carries no REs
+        if self.bus_error:
+            self.malformed = True
         self.bits = fixed.BITS[self.modulation]
         perm = list(range(self.layers))
         rng.shuffle(perm)
@@ -101,9 +106,10 @@ class Group:
     def expected(self):
         """Data beats, status word and the status pulse fields of the group."""
         layers, bits = self.layers, self.bits
+        code = STATUS_BUS_ERROR if self.bus_error else STATUS_MALFORMED
         if self.malformed:
             llr_bytes = [0] * (self.re_count * layers * bits)
-            word = fixed.status_word(STATUS_MALFORMED, 0, self.job_id, self.group_index, 0, 0, 0)
+            word = fixed.status_word(code, 0, self.job_id, self.group_index, 0, 0, 0)
         else:
             llr = np.array([[row[:bits] for row in re[0][:layers]] for re in self.res], dtype=np.int64)
             missing = np.array([[row[:bits] for row in re[1][:layers]] for re in self.res], dtype=bool)
@@ -134,7 +140,7 @@ class Group:
         beats = [(data, 0, 0) for data in beats_of(llr_bytes)] + [(word, 1, 1)]
         pulse = {
             "slot": self.slot,
-            "code": STATUS_MALFORMED if self.malformed else fixed.STATUS_OK,
+            "code": code if self.malformed else fixed.STATUS_OK,
             "job_last": int(self.job_last),
             "kbest": int(self.kbest and not self.malformed),
             "re_count": self.re_count,
@@ -168,10 +174,12 @@ class Bench:
         self.received = {}
         self.alloc_ctx = 0
         self.issue_count = 0
+        self.groups = {}
+        self.sidebands_checked = 0
 
     async def start(self):
         dut = self.dut
-        for name in ("lmmse_valid", "kbest_valid", "info_valid", "param_valid", "llr_tready"):
+        for name in ("lmmse_valid", "kbest_valid", "info_valid", "info_bus_error", "param_valid", "llr_tready"):
             getattr(dut, name).value = 0
         for name in ("lmmse_tag", "lmmse_llr", "lmmse_missing", "kbest_tag", "kbest_llr", "kbest_missing"):
             getattr(dut, name).value = 0
@@ -211,12 +219,20 @@ class Bench:
                 assert self.beats, f"unexpected beat {got[0]:#018x}"
                 expected, number = self.beats.popleft()
                 self.received.setdefault(number, []).append(got[0])
+                group = self.groups[number]
+                sideband = (int(dut.llr_slot.value), int(dut.llr_group_index.value))
+                assert sideband == (group.slot, group.group_index), (
+                    f"group {number}: beat marked slot {sideband[0]} group {sideband[1]}, "
+                    f"expected slot {group.slot} group {group.group_index}"
+                )
+                self.sidebands_checked += 1
                 assert got == expected, (
                     f"group {number}: beat {got[0]:#018x} last {got[1]} user {got[2]}, "
                     f"expected {expected[0]:#018x} last {expected[1]} user {expected[2]}"
                 )
                 self.beats_checked += 1
                 self.llrs_checked += 0 if got[2] else LLRS_PER_BEAT
+            assert int(dut.status_pending.value) == 0, "packer reports a pending status"
             if int(dut.status_valid.value):
                 got = {
                     "slot": int(dut.status_slot.value),
@@ -246,6 +262,7 @@ class Bench:
         dut.info_group_index.value = group.group_index
         dut.info_job_last.value = int(group.job_last)
         dut.info_malformed.value = int(group.malformed)
+        dut.info_bus_error.value = int(group.bus_error)
         dut.info_layers.value = group.layers
         dut.info_modulation.value = group.modulation
         dut.info_gain.value = group.gain
@@ -285,6 +302,7 @@ class Bench:
         next_issue = self.cycle
         re_index = 0
         for group in groups:
+            self.groups[group.number] = group
             beats, pulse = group.expected()
             self.beats.extend((beat, group.number) for beat in beats)
             self.pulses.append((pulse, group.number))
@@ -458,6 +476,25 @@ async def zero_layers_and_malformed_groups(dut):
     await bench.run(groups)
     bench.report("zero layers and malformed groups")
     assert bench.groups_done == len(groups)
+
+
+@cocotb.test()
+async def read_error_groups(dut):
+    # Groups that ingest marked with a read error carry zero LLRs of their own
+    # size and a bare BUS_ERROR status beat, between detected and malformed ones.
+    bench = Bench(dut, ready="random")
+    await bench.start()
+    groups = []
+    for number in range(30):
+        kind = number % 3
+        groups += make_groups(
+            bench.rng, bench.nt_max, 1, number, bus_error=kind == 0, malformed=kind == 1, re_count=12 * (1 + number % 4)
+        )
+    await bench.run(groups)
+    bench.report("read error groups")
+    assert bench.groups_done == len(groups)
+    dut._log.info("%d beats carried the slot and group index of their group", bench.sidebands_checked)
+    assert bench.sidebands_checked == bench.beats_checked
 
 
 @cocotb.test()

@@ -94,6 +94,9 @@ def _quiet_inputs(dut):
     dut.status_job_last.value = 0
     dut.status_kbest.value = 0
     dut.status_re_count.value = 0
+    dut.status_pending.value = 0
+    dut.ring_submit_valid.value = 0
+    dut.ring_submit_image.value = 0
 
 
 async def _start(dut):
@@ -678,6 +681,145 @@ async def ring_registers_and_halt(dut):
     assert await apb.read(RING_CTRL) == 0
     assert await apb.read(IRQ_STATUS) & IRQ_RING_HALT == 0
     dut._log.info("CPE: ring registers and halt checked")
+
+
+def _image_value(words):
+    return sum(word << (32 * index) for index, word in enumerate(words))
+
+
+class RingSource:
+    """Offer descriptors as the DMA does, each held until the cycle it enters a slot.
+
+    It also answers every ABORT a cycle after its write, as the job queue does,
+    and logs per cycle what reached the queue.
+    """
+
+    def __init__(self, dut, staged):
+        self.dut = dut
+        self.staged = _image_value(staged)
+        self.waiting = []
+        self.cycle = 0
+        self.log = []
+        self.offered_at = {}
+        self.task = cocotb.start_soon(self._run())
+
+    def offer(self, words):
+        """Queue a descriptor, driven at once when nothing else is offered."""
+        self.waiting.append(_image_value(words))
+        self.dut.ring_submit_valid.value = 1
+        self.dut.ring_submit_image.value = self.waiting[0]
+
+    async def _run(self):
+        dut = self.dut
+        accepted = False
+        abort_seen = 0
+        while True:
+            await FallingEdge(dut.clk)
+            self.cycle += 1
+            if accepted:
+                self.waiting.pop(0)
+            dut.abort_done.value = abort_seen
+            dut.abort_found.value = 0
+            dut.ring_submit_valid.value = int(bool(self.waiting))
+            if self.waiting:
+                dut.ring_submit_image.value = self.waiting[0]
+            await ReadOnly()
+            if int(dut.ring_submit_valid.value):
+                self.offered_at.setdefault(int(dut.ring_submit_image.value), self.cycle)
+            accepted = bool(int(dut.ring_submit_accept.value))
+            abort_seen = int(dut.abort_valid.value)
+            entered = None
+            if int(dut.submit_valid.value) and int(dut.submit_accept.value):
+                image = int(dut.submit_image.value)
+                entered = "apb" if image == self.staged else image
+            self.log.append({
+                "cycle": self.cycle,
+                "entered": entered,
+                "ring_accept": int(accepted),
+                "abort": abort_seen,
+                "abort_done": int(dut.abort_done.value),
+                "slot_free": int(dut.ring_slot_free.value),
+                "offered": int(dut.ring_submit_valid.value),
+            })
+
+    def entries(self):
+        return [(entry["cycle"], entry["entered"]) for entry in self.log if entry["entered"] is not None]
+
+
+@cocotb.test()
+async def ring_submit_meets_apb(dut):
+    """A ring descriptor enters after a JOB_SUBMIT of the same cycle, and never beside an APB command."""
+    rng = random.Random(cocotb.RANDOM_SEED + 7)
+    cpe = _cpe()
+    await _start(dut)
+    apb = ApbPort(dut)
+    staged = [rng.getrandbits(32) for _ in range(16)]
+    for index, word in enumerate(staged):
+        await apb.write(JOB_WORD + 4 * index, word)
+    images = [[rng.getrandbits(32) for _ in range(16)] for _ in range(4)]
+    values = [_image_value(words) for words in images]
+    ring = RingSource(dut, staged)
+
+    if not cpe:
+        ring.offer(images[0])
+        for _ in range(20):
+            await FallingEdge(dut.clk)
+        ring.task.cancel()
+        dut.ring_submit_valid.value = 0
+        assert ring.entries() == [], f"handset entered ring descriptors {ring.entries()}"
+        assert all(not entry["slot_free"] and not entry["ring_accept"] for entry in ring.log)
+        dut._log.info("handset: ring submit path ignored for %d cycles", len(ring.log))
+        return
+
+    # Alone, a descriptor enters in the cycle it is offered
+    ring.offer(images[0])
+    for _ in range(4):
+        await FallingEdge(dut.clk)
+    assert ring.entries() == [(ring.offered_at[values[0]], values[0])], f"entries {ring.entries()}"
+    dut._log.info("ring descriptor entered alone")
+
+    # Offered in the access cycle of a JOB_SUBMIT: the APB image enters first
+    start = len(ring.log)
+    await apb.write(JOB_SUBMIT, 1, during=lambda: ring.offer(images[1]))
+    for _ in range(4):
+        await FallingEdge(dut.clk)
+    entries = [entry for entry in ring.log[start:] if entry["entered"] is not None]
+    assert [entry["entered"] for entry in entries] == ["apb", values[1]], f"entries {entries}"
+    assert entries[0]["ring_accept"] == 0 and entries[1]["ring_accept"] == 1
+    assert entries[1]["cycle"] > entries[0]["cycle"]
+    dut._log.info("JOB_SUBMIT entered in cycle %d, the ring descriptor in cycle %d", entries[0]["cycle"],
+                  entries[1]["cycle"])
+
+    # With no slot free the descriptor waits, then enters once one is
+    dut.submit_accept.value = 0
+    start = len(ring.log)
+    ring.offer(images[2])
+    for _ in range(12):
+        await FallingEdge(dut.clk)
+    waited = ring.log[start:]
+    assert all(entry["entered"] is None and not entry["slot_free"] and not entry["ring_accept"] for entry in waited)
+    assert waited[-1]["offered"] == 1, "descriptor withdrawn while waiting"
+    dut.submit_accept.value = 1
+    for _ in range(4):
+        await FallingEdge(dut.clk)
+    assert [entry["entered"] for entry in ring.log[start:] if entry["entered"] is not None] == [values[2]]
+    assert ring.log[-1]["slot_free"] == 1
+    dut._log.info("ring descriptor waited %d cycles for a free slot", len(waited))
+
+    # Offered in the access cycle of an ABORT: it enters after the abort is judged
+    start = len(ring.log)
+    await apb.write(ABORT, 0x33, during=lambda: ring.offer(images[3]))
+    for _ in range(6):
+        await FallingEdge(dut.clk)
+    window = ring.log[start:]
+    entered = [entry for entry in window if entry["entered"] is not None]
+    assert [entry["entered"] for entry in entered] == [values[3]], f"entries {entered}"
+    assert not entered[0]["abort"] and not entered[0]["abort_done"], "ring descriptor entered beside an abort"
+    abort_cycle = next(entry["cycle"] for entry in window if entry["abort"])
+    assert entered[0]["cycle"] >= abort_cycle + 2
+    dut._log.info("ABORT written in cycle %d, the ring descriptor entered in cycle %d", abort_cycle,
+                  entered[0]["cycle"])
+    ring.task.cancel()
 
 
 @pytest.mark.parametrize("cpe", [0, 1], ids=["handset", "cpe"])
