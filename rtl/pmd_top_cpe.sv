@@ -1,0 +1,208 @@
+// CPE top
+
+module pmd_top_cpe
+  import pmd_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input  logic                    psel,
+    input  logic                    penable,
+    input  logic                    pwrite,
+    input  logic [  APB_ADDR_W-1:0] paddr,
+    input  logic [  APB_DATA_W-1:0] pwdata,
+    input  logic [APB_DATA_W/8-1:0] pstrb,
+    input  logic [             2:0] pprot,
+    output logic [  APB_DATA_W-1:0] prdata,
+    output logic                    pready,
+    output logic                    pslverr,
+
+    output logic [  AXI_ID_W-1:0] m_axi_awid,
+    output logic [AXI_ADDR_W-1:0] m_axi_awaddr,
+    output logic [           7:0] m_axi_awlen,
+    output logic [           2:0] m_axi_awsize,
+    output logic [           1:0] m_axi_awburst,
+    output logic                  m_axi_awlock,
+    output logic [           3:0] m_axi_awcache,
+    output logic [           2:0] m_axi_awprot,
+    output logic [           3:0] m_axi_awqos,
+    output logic                  m_axi_awvalid,
+    input  logic                  m_axi_awready,
+
+    output logic [AXI_DATA_W-1:0] m_axi_wdata,
+    output logic [AXI_STRB_W-1:0] m_axi_wstrb,
+    output logic                  m_axi_wlast,
+    output logic                  m_axi_wvalid,
+    input  logic                  m_axi_wready,
+
+    input  logic [AXI_ID_W-1:0] m_axi_bid,
+    input  logic [         1:0] m_axi_bresp,
+    input  logic                m_axi_bvalid,
+    output logic                m_axi_bready,
+
+    output logic [  AXI_ID_W-1:0] m_axi_arid,
+    output logic [AXI_ADDR_W-1:0] m_axi_araddr,
+    output logic [           7:0] m_axi_arlen,
+    output logic [           2:0] m_axi_arsize,
+    output logic [           1:0] m_axi_arburst,
+    output logic                  m_axi_arlock,
+    output logic [           3:0] m_axi_arcache,
+    output logic [           2:0] m_axi_arprot,
+    output logic [           3:0] m_axi_arqos,
+    output logic                  m_axi_arvalid,
+    input  logic                  m_axi_arready,
+
+    input  logic [  AXI_ID_W-1:0] m_axi_rid,
+    input  logic [AXI_DATA_W-1:0] m_axi_rdata,
+    input  logic [           1:0] m_axi_rresp,
+    input  logic                  m_axi_rlast,
+    input  logic                  m_axi_rvalid,
+    output logic                  m_axi_rready,
+
+    output logic irq
+);
+
+  pmd_axi_if axi (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  pmd_axis_if #(
+      .DATA_W(AXIS_W),
+      .USER_W(1)
+  ) ch (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  pmd_axis_if #(
+      .DATA_W(AXIS_W),
+      .USER_W(1)
+  ) re (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  pmd_axis_if #(
+      .DATA_W(AXIS_W),
+      .USER_W(LLR_USER_W)
+  ) llr (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  pmd_job_if job (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  pmd_status_if group_status (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  pmd_status_if retired (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  pmd_ring_if ring (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  pmd_fault_if fault_dma (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  // Map the write channels
+  assign m_axi_awid    = axi.awid;
+  assign m_axi_awaddr  = axi.awaddr;
+  assign m_axi_awlen   = axi.awlen;
+  assign m_axi_awsize  = axi.awsize;
+  assign m_axi_awburst = axi.awburst;
+  assign m_axi_awlock  = axi.awlock;
+  assign m_axi_awcache = axi.awcache;
+  assign m_axi_awprot  = axi.awprot;
+  assign m_axi_awqos   = axi.awqos;
+  assign m_axi_awvalid = axi.awvalid;
+  assign axi.awready   = m_axi_awready;
+
+  assign m_axi_wdata   = axi.wdata;
+  assign m_axi_wstrb   = axi.wstrb;
+  assign m_axi_wlast   = axi.wlast;
+  assign m_axi_wvalid  = axi.wvalid;
+  assign axi.wready    = m_axi_wready;
+
+  assign axi.bid       = m_axi_bid;
+  assign axi.bresp     = m_axi_bresp;
+  assign axi.bvalid    = m_axi_bvalid;
+  assign m_axi_bready  = axi.bready;
+
+  // Map the read channels
+  assign m_axi_arid    = axi.arid;
+  assign m_axi_araddr  = axi.araddr;
+  assign m_axi_arlen   = axi.arlen;
+  assign m_axi_arsize  = axi.arsize;
+  assign m_axi_arburst = axi.arburst;
+  assign m_axi_arlock  = axi.arlock;
+  assign m_axi_arcache = axi.arcache;
+  assign m_axi_arprot  = axi.arprot;
+  assign m_axi_arqos   = axi.arqos;
+  assign m_axi_arvalid = axi.arvalid;
+  assign axi.arready   = m_axi_arready;
+
+  assign axi.rid       = m_axi_rid;
+  assign axi.rdata     = m_axi_rdata;
+  assign axi.rresp     = m_axi_rresp;
+  assign axi.rlast     = m_axi_rlast;
+  assign axi.rvalid    = m_axi_rvalid;
+  assign m_axi_rready  = axi.rready;
+
+  pmd_core #(
+      .NR         (NR_CPE),
+      .NT_MAX     (NT_MAX_CPE),
+      .Y_W        (Y_W_CPE),
+      .RE_INTERVAL(RE_INTERVAL_CPE),
+      .MIN_RBS    (MIN_RBS_CPE),
+      .CPE        (1'b1)
+  ) u_core (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .psel        (psel),
+      .penable     (penable),
+      .pwrite      (pwrite),
+      .paddr       (paddr),
+      .pwdata      (pwdata),
+      .pstrb       (pstrb),
+      .pprot       (pprot),
+      .prdata      (prdata),
+      .pready      (pready),
+      .pslverr     (pslverr),
+      .irq         (irq),
+      .ch          (ch),
+      .re          (re),
+      .llr         (llr),
+      .job         (job),
+      .group_status(group_status),
+      .retired     (retired),
+      .ring        (ring),
+      .fault_dma   (fault_dma)
+  );
+
+  pmd_dma u_dma (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .axi         (axi),
+      .ring        (ring),
+      .job         (job),
+      .ch          (ch),
+      .re          (re),
+      .llr         (llr),
+      .group_status(group_status),
+      .retired     (retired),
+      .fault       (fault_dma)
+  );
+
+endmodule
