@@ -62,9 +62,9 @@ write engine takes ``group_status`` and drives ``retired`` once the group's stat
 is in memory. It must hold ``pending[slot]`` high from the cycle of a group's
 ``group_status`` pulse until its ``retired`` pulse, because the packer frees the context
 in that first cycle and the job queue treats a pending slot as one that still holds a
-context. The retired pulse of a job's last group must
-come no later than the cycle after its ``group_status`` pulse, because the abort rule
-reads the job's last status beat while it is offered and then this pulse.
+context. The job queue also remembers that a job's last status beat has been offered, so
+an abort that arrives after the beat has left the core but before its ``retired`` pulse is
+too late, however long the status block write takes.
 
 A group whose channel or RE packet carries the read error mark is handled like a
 MALFORMED group on the RE path: its REs are rolled back out of the RE buffer, it takes a

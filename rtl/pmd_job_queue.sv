@@ -45,6 +45,7 @@ module pmd_job_queue
   logic        [GROUP_COUNT_W-1:0] bad_groups         [SLOTS];
   logic        [        SLOTS-1:0] at_ingest;
   logic        [        SLOTS-1:0] input_cut;
+  logic        [        SLOTS-1:0] last_beat_seen;
 
   // Order pointers, one wrap bit above the slot index
   pointer_t                        alloc_ptr;
@@ -141,7 +142,7 @@ module pmd_job_queue
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
       last_status[slot] = (status.valid && status.job_last && status.slot == SLOT_W'(slot)) ||
-          (offer_request && offer_request_slot == SLOT_W'(slot));
+          (offer_request && offer_request_slot == SLOT_W'(slot)) || last_beat_seen[slot];
       abort_match[slot] = abort_request && desc[slot].job_id == abort_request_id &&
           (slot_queued[slot] || (slot_running[slot] && !aborted[slot] && !last_status[slot]));
     end
@@ -258,6 +259,7 @@ module pmd_job_queue
       group_bus_error <= '0;
       at_ingest       <= '0;
       input_cut       <= '0;
+      last_beat_seen  <= '0;
     end else begin
       for (int slot = 0; slot < SLOTS; slot++) begin
 
@@ -272,6 +274,7 @@ module pmd_job_queue
           group_bus_error[slot] <= 1'b0;
           bad_groups[slot]      <= '0;
           input_cut[slot]       <= 1'b0;
+          last_beat_seen[slot]  <= 1'b0;
         end
 
         // Start or abort a queued job
@@ -284,6 +287,13 @@ module pmd_job_queue
         end
         if (abort_match[slot] && slot_queued[slot]) begin
           state[slot] <= SLOT_PLACEHOLDER;
+        end
+
+        // Remember that the job's last status beat was offered
+        // A beat that has left the core may be retired some cycles later in the
+        // CPE, and an abort in between must still be too late.
+        if (offer_request && offer_request_slot == SLOT_W'(slot) && slot_running[slot]) begin
+          last_beat_seen[slot] <= 1'b1;
         end
 
         // Collect group status

@@ -209,6 +209,7 @@ module pmd_job_queue_props
         lemma_ok &= u_job_queue.group_bus_error[slot] == u_checker.pend[position].bus_error;
         lemma_ok &= u_job_queue.bad_groups[slot] == u_checker.pend[position].bad;
         lemma_ok &= u_job_queue.input_cut[slot] == u_checker.pend[position].cut;
+        lemma_ok &= u_job_queue.last_beat_seen[slot] == u_checker.pend[position].last_seen;
         if (u_checker.pend[position].cut) begin
           lemma_ok &= u_checker.pend[position].started && u_checker.pend[position].aborted;
         end

@@ -59,6 +59,7 @@ module pmd_job_queue_checker
     logic                     finished;
     logic                     aborted;
     logic                     cut;
+    logic                     last_seen;
     logic                     malformed;
     logic                     group_aborted;
     logic                     bus_error;
@@ -216,7 +217,8 @@ module pmd_job_queue_checker
         if (abort_pending && pend[index].id == abort_pending_id &&
             (!pend[index].started || (!pend[index].finished && !pend[index].aborted &&
              !(status_valid && status_job_last && status_slot == pend[index].slot) &&
-             !(offer_pending && offer_pending_slot == pend[index].slot)))) begin
+             !(offer_pending && offer_pending_slot == pend[index].slot) &&
+             !pend[index].last_seen))) begin
           found_entry[index] = 1'b1;
           found_running      = pend[index].started;
           found_slot         = pend[index].slot;
@@ -241,6 +243,10 @@ module pmd_job_queue_checker
         end
         if (found_entry[index] && !pend[index].started) pend_next[index].queued_abort = 1'b1;
         if (found_entry[index] && pend[index].started) pend_next[index].aborted = 1'b1;
+        if (offer_pending && offer_pending_slot == pend[index].slot && pend[index].started &&
+            !pend[index].finished) begin
+          pend_next[index].last_seen = 1'b1;
+        end
         if (status_valid && pend[index].started && !pend[index].finished &&
             status_slot == pend[index].slot) begin
           if (status_code != GRP_OK && pend[index].bad != BAD_MAX) begin

@@ -119,6 +119,7 @@ class Job:
     finished: bool = False
     aborted: bool = False
     pushed: bool = False
+    last_left: bool = False
     group_codes: list = field(default_factory=list)
 
     @property
@@ -208,7 +209,7 @@ class JobQueueModel:
                 job.queued_abort = True
                 self._push()
                 return True, None
-            if job.finished or job.aborted or job is last_status_job:
+            if job.finished or job.aborted or job.last_left or job is last_status_job:
                 continue
             job.aborted = True
             return True, job
@@ -220,6 +221,10 @@ class JobQueueModel:
         if last:
             job.finished = True
         self._push()
+
+    def last_beat_left(self, job):
+        """Note that the job's last status beat was offered, after which an abort is too late."""
+        job.last_left = True
 
     def input_cut(self, job):
         """Finish an aborted job whose input ended early, once none of its groups is left in the block."""

@@ -29,6 +29,8 @@ module pmd_job_queue_tb
     input  logic [        SLOT_W-1:0] done_slot,
     input  logic                      done_cut,
     input  logic [         SLOTS-1:0] slot_busy,
+    input  logic                      last_offered,
+    input  logic [        SLOT_W-1:0] last_offered_slot,
     output logic                      job_abort_valid,
     output logic [        SLOT_W-1:0] job_abort_slot,
     input  logic                      status_valid,
@@ -95,8 +97,8 @@ module pmd_job_queue_tb
   assign u_job.done_slot           = done_slot;
   assign u_job.done_cut            = done_cut;
   assign u_abort.slot_busy         = slot_busy;
-  assign u_abort.last_offered      = 1'b0;
-  assign u_abort.last_offered_slot = '0;
+  assign u_abort.last_offered      = last_offered;
+  assign u_abort.last_offered_slot = last_offered_slot;
   assign job_abort_valid           = u_job.abort_valid;
   assign job_abort_slot            = u_job.abort_slot;
 

@@ -126,6 +126,8 @@ class QueueBench:
         dut.done_cut.value = 0
         dut.slot_busy.value = 0
         dut.status_pending.value = 0
+        dut.last_offered.value = 0
+        dut.last_offered_slot.value = 0
 
     def reset_state(self):
         self.model = JobQueueModel(self.nr, self.cpe)
@@ -743,6 +745,49 @@ async def cut_job_waits_for_status_in_flight(dut):
     await bench.check_state()
     assert await bench.pop() == record_word(JOB_ABORTED, 0x21, 1)
     await bench.check_state()
+
+
+@cocotb.test()
+async def abort_after_last_beat_left(dut):
+    """An abort between a job's last status beat leaving the core and its retired pulse is too late."""
+    rng = random.Random(cocotb.RANDOM_SEED + 3)
+    bench = await start_bench(dut)
+    descriptor = valid_descriptor(rng, 0x42, bench.cpe)
+    descriptor.group_count = 2
+    await bench.submit(descriptor)
+    job = await bench.start_job()
+    await bench.send_group()
+    slot, _ = bench.oldest_running()
+    await bench.finish_input_of(slot)
+    bench.at_ingest = None
+
+    # Offer the last status beat for a few cycles, then let it leave the core
+    await FallingEdge(dut.clk)
+    dut.last_offered.value = 1
+    dut.last_offered_slot.value = slot
+    for _ in range(3):
+        await FallingEdge(dut.clk)
+    dut.last_offered.value = 0
+    dut.status_pending.value = 1 << slot
+    bench.model.last_beat_left(job)
+
+    # Abort while the status block is still on its way to memory
+    for _ in range(2):
+        await FallingEdge(dut.clk)
+    assert await bench.abort(0x42) is False, "abort after the last beat left was found"
+
+    # The retired pulse follows, and the job completes with its own status
+    await FallingEdge(dut.clk)
+    bench.drive_status(slot, GRP_OK, True)
+    bench.model.group_status(job, GRP_OK, True)
+    await FallingEdge(dut.clk)
+    bench.quiet_status()
+    dut.status_pending.value = 0
+    await bench.settle()
+    await bench.check_state()
+    assert await bench.pop() == record_word(JOB_OK, 0x42, 0)
+    await bench.check_state()
+    dut._log.info("abort between the last beat and its retired pulse reported not found")
 
 
 @cocotb.test()
