@@ -68,6 +68,18 @@ package pmd_pkg;
   localparam int unsigned DMA_READS_OUTSTANDING = 8;
   localparam int unsigned DMA_WRITES_OUTSTANDING = 8;
 
+  // DMA read packets, counted in AXI beats
+  localparam int unsigned DMA_SAMPLE_BYTES = 4;
+  localparam int unsigned DMA_CH_BEATS_PER_LAYER = NR_CPE * DMA_SAMPLE_BYTES / AXI_BEAT_BYTES;
+  localparam int unsigned DMA_RE_BEATS_PER_RB =
+      RE_PER_RB * NR_CPE * DMA_SAMPLE_BYTES / AXI_BEAT_BYTES;
+  localparam int unsigned DMA_PACKET_BEATS_MAX = MAX_RBS * DMA_RE_BEATS_PER_RB;
+  localparam int unsigned DMA_PACKET_BEATS_W = $clog2(DMA_PACKET_BEATS_MAX + 1);
+  localparam int unsigned DMA_BURST_W = $clog2(AXI_BURST_MAX + 1);
+  localparam int unsigned DMA_BUFFER_COUNT_W = $clog2(DMA_RE_BUFFER_BEATS + 1);
+  localparam int unsigned DMA_PACKETS_QUEUED = 4;
+  localparam int unsigned DESC_BEATS = DESC_BYTES / AXI_BEAT_BYTES;
+
   // Input samples and noise level
   localparam int unsigned IQ_W = 16;
   localparam int unsigned SIGMA_W = 20;
