@@ -1,5 +1,8 @@
-// Checkers and their binds for the handset build
+// Checkers and their binds
 dv/sva/pmd_cordic_checker.sv
+dv/sva/pmd_dma_arbiter_checker.sv
+dv/sva/pmd_dma_fault_merge_checker.sv
+dv/sva/pmd_dma_read_checker.sv
 dv/sva/pmd_ingest_checker.sv
 dv/sva/pmd_job_queue_checker.sv
 dv/sva/pmd_kbest_checker.sv
@@ -17,6 +20,9 @@ dv/sva/pmd_regs_checker.sv
 dv/sva/pmd_rinv_checker.sv
 dv/sva/pmd_select_checker.sv
 dv/sva/pmd_cordic_bind.sv
+dv/sva/pmd_dma_arbiter_bind.sv
+dv/sva/pmd_dma_fault_merge_bind.sv
+dv/sva/pmd_dma_read_bind.sv
 dv/sva/pmd_ingest_bind.sv
 dv/sva/pmd_job_queue_bind.sv
 dv/sva/pmd_kbest_bind.sv

@@ -1,0 +1,925 @@
+"""DMA read side tests: descriptor ring fetch, group reads, read arbiter and fault merge."""
+
+import random
+from collections import deque
+from dataclasses import dataclass
+
+import cocotb
+import pytest
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, RisingEdge
+from cocotbext.axi.axi_channels import AxiARBus, AxiARSink, AxiRBus, AxiRSource, AxiRTransaction
+
+import pmd_sim
+
+SOURCES = [
+    "rtl/pmd_pkg.sv",
+    "rtl/pmd_axi_if.sv",
+    "rtl/pmd_axis_if.sv",
+    "rtl/pmd_fault_if.sv",
+    "rtl/pmd_job_if.sv",
+    "rtl/pmd_ring_if.sv",
+    "rtl/pmd_dma_ar_if.sv",
+    "rtl/pmd_dma_r_if.sv",
+    "rtl/pmd_dma_stream_if.sv",
+    "rtl/pmd_ram_1r1w.sv",
+    "rtl/pmd_dma_ring.sv",
+    "rtl/pmd_dma_arbiter.sv",
+    "rtl/pmd_dma_stream.sv",
+    "rtl/pmd_dma_read.sv",
+    "rtl/pmd_dma_fault_merge.sv",
+    "dv/sva/pmd_ram_checker.sv",
+    "dv/sva/pmd_ram_1r1w_bind.sv",
+    "dv/sva/pmd_dma_read_checker.sv",
+    "dv/sva/pmd_dma_read_bind.sv",
+    "dv/sva/pmd_dma_arbiter_checker.sv",
+    "dv/sva/pmd_dma_arbiter_bind.sv",
+    "dv/sva/pmd_dma_fault_merge_checker.sv",
+    "dv/sva/pmd_dma_fault_merge_bind.sv",
+    "dv/tests/unit/pmd_dma_read_tb.sv",
+]
+
+# Figures of the interface specification (CPE DMA)
+NR = 8
+SAMPLE_BYTES = 4
+BEAT_BYTES = 16
+BURST_MAX = 16
+PAGE_BYTES = 4096
+DESC_BYTES = 64
+DESC_LEN = DESC_BYTES // BEAT_BYTES - 1
+ID_DATA, ID_RING = 0, 1
+RESP_OKAY, RESP_SLVERR = 0, 2
+CHANNEL, RE = 0, 1
+FAULT_BUS_ERROR = 11
+FAULT_RING_FETCH = 12
+RE_INTERVAL = 8
+SLOTS = 4
+
+
+def _chunks(data, size):
+    return [data[i:i + size] for i in range(0, len(data), size)]
+
+
+# Memory and a pipelined read slave
+
+
+class Memory:
+    """Sparse byte memory; beats listed in errors answer SLVERR."""
+
+    def __init__(self, rng):
+        self.rng = rng
+        self.data = {}
+        self.errors = set()
+
+    def fill(self, address, size):
+        for beat in range(address // BEAT_BYTES, (address + size + BEAT_BYTES - 1) // BEAT_BYTES):
+            self.data[beat] = self.rng.getrandbits(8 * BEAT_BYTES).to_bytes(BEAT_BYTES, "little")
+
+    def write(self, address, payload):
+        assert address % BEAT_BYTES == 0 and len(payload) % BEAT_BYTES == 0
+        for index, chunk in enumerate(_chunks(payload, BEAT_BYTES)):
+            self.data[address // BEAT_BYTES + index] = bytes(chunk)
+
+    def read(self, address, size):
+        out = bytearray()
+        for beat in range(address // BEAT_BYTES, (address + size) // BEAT_BYTES):
+            out += self.data.get(beat, bytes(BEAT_BYTES))
+        return bytes(out)
+
+    def beat(self, address):
+        key = address // BEAT_BYTES
+        data = int.from_bytes(self.data.get(key, bytes(BEAT_BYTES)), "little")
+        return data, RESP_SLVERR if key in self.errors else RESP_OKAY
+
+
+class ReadSlave:
+    """AXI4 read slave that answers every burst a fixed latency after its address.
+
+    Bursts overlap freely, so the master's latency hiding shows. The data of
+    both IDs is returned in request order.
+    """
+
+    def __init__(self, dut, memory, latency):
+        self.dut = dut
+        self.memory = memory
+        self.latency = latency
+        self.ar = AxiARSink(AxiARBus.from_prefix(dut, "m_axi"), dut.clk)
+        self.r = AxiRSource(AxiRBus.from_prefix(dut, "m_axi"), dut.clk)
+        self.scheduled = deque()
+        self.requests = []
+        self.violations = []
+        self.cycle = 0
+        cocotb.start_soon(self._serve())
+
+    def throttle(self, rng, ar_busy, r_busy):
+        def pattern(busy):
+            while True:
+                yield rng.random() < busy
+
+        self.ar.set_pause_generator(pattern(ar_busy) if ar_busy else None)
+        self.r.set_pause_generator(pattern(r_busy) if r_busy else None)
+
+    def abandon(self):
+        """Drop every burst not yet answered, as a memory system in reset does."""
+        self.scheduled.clear()
+        while not self.r.empty():
+            self.r.queue.get_nowait()
+
+    async def _serve(self):
+        while True:
+            await RisingEdge(self.dut.clk)
+            self.cycle += 1
+            while not self.ar.empty():
+                request = self.ar.recv_nowait()
+                burst = {
+                    "id": int(request.arid),
+                    "addr": int(request.araddr),
+                    "len": int(request.arlen),
+                    "size": int(request.arsize),
+                    "burst": int(request.arburst),
+                    "cache": int(request.arcache),
+                    "cycle": self.cycle,
+                }
+                self._check(burst)
+                self.requests.append(burst)
+                self.scheduled.append((self.cycle + self.latency, burst))
+            while self.scheduled and self.scheduled[0][0] <= self.cycle:
+                _, burst = self.scheduled.popleft()
+                self.send(burst)
+
+    def send(self, burst):
+        for beat in range(burst["len"] + 1):
+            data, resp = self.memory.beat(burst["addr"] + beat * BEAT_BYTES)
+            self.r.send_nowait(AxiRTransaction(rid=burst["id"], rdata=data, rresp=resp,
+                                               rlast=int(beat == burst["len"])))
+
+    def _check(self, burst):
+        first = burst["addr"]
+        last = first + (burst["len"] + 1) * BEAT_BYTES - 1
+        if burst["size"] != 4 or burst["burst"] != 1 or burst["cache"] != 3:
+            self.violations.append(f"burst attributes {burst}")
+        if first % BEAT_BYTES or burst["len"] >= BURST_MAX:
+            self.violations.append(f"address or length {burst}")
+        if first // PAGE_BYTES != last // PAGE_BYTES:
+            self.violations.append(f"4 KB crossing {burst}")
+        if burst["id"] not in (ID_DATA, ID_RING):
+            self.violations.append(f"ID {burst}")
+
+
+# Jobs and expected packets
+
+
+@dataclass
+class Job:
+    job_id: int
+    slot: int
+    layers: int
+    rbs: int
+    groups: int
+    channel_addr: int
+    re_addr: int
+
+    @property
+    def channel_bytes(self):
+        return self.layers * NR * SAMPLE_BYTES
+
+    @property
+    def re_bytes(self):
+        return 12 * self.rbs * NR * SAMPLE_BYTES
+
+    def address(self, kind, group):
+        if kind == CHANNEL:
+            return self.channel_addr + group * self.channel_bytes
+        return self.re_addr + group * self.re_bytes
+
+    def size(self, kind):
+        return self.channel_bytes if kind == CHANNEL else self.re_bytes
+
+    def ranges(self):
+        return [(self.channel_addr, self.channel_addr + self.groups * self.channel_bytes),
+                (self.re_addr, self.re_addr + self.groups * self.re_bytes)]
+
+
+def expected_packet(memory, job, kind, group):
+    """Header and payload of one packet, from the descriptor and memory."""
+    address = job.address(kind, group)
+    size = job.size(kind)
+    payload = []
+    error = False
+    for beat in range(size // BEAT_BYTES):
+        data, resp = memory.beat(address + beat * BEAT_BYTES)
+        if resp != RESP_OKAY:
+            data = 0
+            error = True
+        payload += [data & ((1 << 64) - 1), data >> 64]
+    header = job.job_id | (group << 8) | (kind << 24) | (len(payload) << 32)
+    return header, payload, error
+
+
+class JobPool:
+    """Job IDs, slots and non-overlapping buffers."""
+
+    def __init__(self, rng, memory):
+        self.rng = rng
+        self.memory = memory
+        self.next_id = 1
+        self.next_slot = 0
+        self.next_address = 0x10000
+
+    def buffer(self, size, offset=None):
+        if offset is None:
+            offset = self.rng.randrange(0, PAGE_BYTES, BEAT_BYTES)
+        base = (self.next_address + PAGE_BYTES - 1) // PAGE_BYTES * PAGE_BYTES + offset
+        self.next_address = base + size + PAGE_BYTES
+        self.memory.fill(base, size)
+        return base
+
+    def job(self, layers=None, rbs=None, groups=None, channel_offset=None, re_offset=None):
+        rng = self.rng
+        layers = layers or rng.randint(1, 8)
+        rbs = rbs or rng.randint(2, 4)
+        groups = groups or rng.randint(1, 4)
+        job = Job(job_id=self.next_id & 0xFF, slot=self.next_slot, layers=layers, rbs=rbs,
+                  groups=groups, channel_addr=0, re_addr=0)
+        job.channel_addr = self.buffer(groups * job.channel_bytes, channel_offset)
+        job.re_addr = self.buffer(groups * job.re_bytes, re_offset)
+        self.next_id += 1
+        self.next_slot = (self.next_slot + 1) % SLOTS
+        return job
+
+
+# Bench
+
+
+class StreamSink:
+    """Packet sink with its own tready pattern, sampled at the falling edge."""
+
+    def __init__(self, dut, prefix, rng):
+        self.dut = dut
+        self.tvalid = getattr(dut, f"{prefix}_tvalid")
+        self.tready = getattr(dut, f"{prefix}_tready")
+        self.tdata = getattr(dut, f"{prefix}_tdata")
+        self.tlast = getattr(dut, f"{prefix}_tlast")
+        self.tuser = getattr(dut, f"{prefix}_tuser")
+        self.rng = rng
+        self.ready_probability = 1.0
+        self.beats = []
+        self.packets = []
+        self.header_offered = None
+        self.violations = []
+        self.offered = None
+
+    def step(self, cycle):
+        ready = self.rng.random() < self.ready_probability
+        self.tready.value = int(ready)
+        valid = int(self.tvalid.value)
+        if valid:
+            beat = (int(self.tdata.value), int(self.tlast.value), int(self.tuser.value))
+            if self.offered is not None and self.offered != beat:
+                self.violations.append(f"cycle {cycle}: beat changed while offered")
+            if not self.beats and self.header_offered is None:
+                self.header_offered = cycle
+            self.offered = beat
+        elif self.offered is not None:
+            self.violations.append(f"cycle {cycle}: tvalid dropped before the handshake")
+        if valid and ready:
+            self.offered = None
+            data, last, user = beat
+            if user and not last:
+                self.violations.append(f"cycle {cycle}: tuser away from tlast")
+            self.beats.append(data)
+            if last:
+                self.packets.append({
+                    "header": self.beats[0],
+                    "payload": self.beats[1:],
+                    "error": bool(user),
+                    "offered": self.header_offered,
+                    "end": cycle,
+                })
+                self.beats = []
+                self.header_offered = None
+
+
+class Bench:
+    def __init__(self, dut, rng, latency=16):
+        self.dut = dut
+        self.rng = rng
+        self.memory = Memory(rng)
+        self.pool = JobPool(rng, self.memory)
+        self.slave = ReadSlave(dut, self.memory, latency)
+        self.sinks = {CHANNEL: StreamSink(dut, "ch", rng), RE: StreamSink(dut, "re", rng)}
+        self.cycle = 0
+        self.faults = []
+        self.r_beats = []
+        self.starts = []
+        self.aborts = []
+        # Register file model
+        self.ring = {"enable": 0, "base": 0, "size": 0, "tail": 0, "halted": 0}
+        self.free_slots = SLOTS
+        self.release_every = 1
+        self.apb_submit = False
+        self.submitted = []
+        self.halts = []
+        self.halt_seen = False
+        self.write_faults = {}
+        self.job_pulse = None
+        self.abort_pulse = None
+        self.read_side_valid = []
+
+    async def start(self):
+        dut = self.dut
+        Clock(dut.clk, 10, unit="ns").start(start_high=False)
+        dut.rst_n.value = 0
+        for name in ("ring_enable", "ring_base", "ring_size", "ring_tail", "ring_halted",
+                     "ring_slot_free", "ring_submit_accept", "job_start_valid", "job_start_ready",
+                     "job_id", "job_layers", "job_group_rbs", "job_group_count", "job_channel_addr",
+                     "job_re_addr", "job_slot", "job_placeholder", "job_abort_valid",
+                     "job_abort_slot", "ch_tready", "re_tready", "write_fault_valid",
+                     "write_fault_code", "write_fault_job_id", "write_fault_group_index"):
+            getattr(dut, name).value = 0
+        for _ in range(4):
+            await self.step()
+            self.check_reset_outputs()
+        dut.rst_n.value = 1
+
+    def check_reset_outputs(self):
+        dut = self.dut
+        assert int(dut.m_axi_arvalid.value) == 0, "arvalid in reset"
+        assert int(dut.m_axi_rready.value) == 0, "rready in reset"
+
+    async def step(self):
+        await FallingEdge(self.dut.clk)
+        self.cycle += 1
+        dut = self.dut
+        in_reset = not int(dut.rst_n.value)
+
+        # Read data handshakes and faults
+        if int(dut.m_axi_rvalid.value) and int(dut.m_axi_rready.value):
+            self.r_beats.append((self.cycle, int(dut.m_axi_rid.value), int(dut.m_axi_rlast.value)))
+        if not in_reset:
+            assert int(dut.m_axi_rready.value) == 1, f"cycle {self.cycle}: rready low out of reset"
+        if int(dut.fault_valid.value):
+            self.faults.append((int(dut.fault_code.value), int(dut.fault_job_id.value),
+                                int(dut.fault_group_index.value), self.cycle))
+        self.read_side_valid.append(int(dut.ring_fault.valid.value) or
+                                    int(dut.read_fault.valid.value))
+
+        # Streams
+        for sink in self.sinks.values():
+            sink.step(self.cycle)
+
+        # Job start and abort pulses, one cycle each
+        dut.job_start_valid.value = 0
+        dut.job_start_ready.value = 0
+        dut.job_abort_valid.value = 0
+        if self.job_pulse is not None:
+            job = self.job_pulse
+            dut.job_start_valid.value = 1
+            dut.job_start_ready.value = 1
+            dut.job_id.value = job.job_id
+            dut.job_layers.value = job.layers
+            dut.job_group_rbs.value = job.rbs
+            dut.job_group_count.value = job.groups
+            dut.job_channel_addr.value = job.channel_addr
+            dut.job_re_addr.value = job.re_addr
+            dut.job_slot.value = job.slot
+            self.starts.append((self.cycle, job))
+            self.job_pulse = None
+        if self.abort_pulse is not None:
+            dut.job_abort_valid.value = 1
+            dut.job_abort_slot.value = self.abort_pulse
+            self.aborts.append((self.cycle, self.abort_pulse))
+            self.abort_pulse = None
+
+        # Write-side faults into the merge
+        fault = self.write_faults.pop(self.cycle, None)
+        dut.write_fault_valid.value = int(fault is not None)
+        if fault is not None:
+            dut.write_fault_code.value, dut.write_fault_job_id.value, \
+                dut.write_fault_group_index.value = fault
+
+        # Register file: firmware pops completions, frees slots, then halt and submit
+        if self.release_every and self.free_slots < SLOTS and self.cycle % self.release_every == 0:
+            self.free_slots += 1
+        if self.halt_seen:
+            self.ring["halted"] = 1
+            self.halt_seen = False
+        if int(dut.ring_halt.value):
+            self.halts.append((self.cycle, int(dut.ring_head.value)))
+            self.halt_seen = True
+        accept = (int(dut.ring_submit_valid.value) and self.free_slots > 0 and not self.apb_submit
+                  and not in_reset)
+        dut.ring_submit_accept.value = int(accept)
+        if accept:
+            image = int(dut.ring_submit_image.value)
+            self.submitted.append((self.cycle, int(dut.ring_head.value), image))
+            self.free_slots -= 1
+        for name, value in self.ring.items():
+            getattr(dut, f"ring_{name}").value = value
+        dut.ring_slot_free.value = int(self.free_slots > 0)
+
+    async def run_until(self, condition, limit, what):
+        start = self.cycle
+        while not condition():
+            await self.step()
+            assert self.cycle - start < limit, f"{what}: no progress in {limit} cycles"
+
+    def check_protocol(self):
+        violations = self.slave.violations + [v for s in self.sinks.values() for v in s.violations]
+        assert not violations, "; ".join(violations[:5])
+
+    # Job traffic as ingest takes it: the next job starts once the previous input is in
+
+    async def run_jobs(self, jobs, limit=200000):
+        for job in jobs:
+            counts = {kind: len(self.sinks[kind].packets) for kind in (CHANNEL, RE)}
+            self.job_pulse = job
+            await self.step()
+            await self.run_until(
+                lambda: all(len(self.sinks[k].packets) >= counts[k] + job.groups for k in counts),
+                limit, f"job {job.job_id}")
+
+    def check_packets(self, jobs, first=None):
+        """Compare every packet with the descriptor and memory, in order."""
+        for kind in (CHANNEL, RE):
+            packets = self.sinks[kind].packets[first[kind] if first else 0:]
+            expected = [(job, group) for job in jobs for group in range(job.groups)]
+            assert len(packets) == len(expected), \
+                f"stream {kind}: {len(packets)} packets, expected {len(expected)}"
+            for packet, (job, group) in zip(packets, expected):
+                header, payload, error = expected_packet(self.memory, job, kind, group)
+                where = f"stream {kind}, job {job.job_id}, group {group}"
+                assert packet["header"] == header, \
+                    f"{where}: header {packet['header']:#x}, expected {header:#x}"
+                assert len(packet["payload"]) == len(payload), f"{where}: payload length"
+                mismatch = [i for i, (a, b) in enumerate(zip(packet["payload"], payload)) if a != b]
+                assert not mismatch, f"{where}: payload differs at beats {mismatch[:8]}"
+                assert packet["error"] == error, f"{where}: tuser {packet['error']}, expected {error}"
+
+
+def _bench(dut, latency=16, seed_offset=0):
+    rng = random.Random(cocotb.RANDOM_SEED + seed_offset)
+    return Bench(dut, rng, latency)
+
+
+# Descriptor ring
+
+
+def _descriptor(rng, job_id):
+    words = [rng.getrandbits(32) for _ in range(16)]
+    words[0] = (words[0] & ~0xFF) | job_id
+    return b"".join(word.to_bytes(4, "little") for word in words)
+
+
+async def _fill_ring(bench, base, size, count, written):
+    """Write count descriptors at the tail and publish the new tail."""
+    for _ in range(count):
+        index = bench.ring["tail"]
+        payload = _descriptor(bench.rng, len(written) & 0xFF)
+        bench.memory.write(base + DESC_BYTES * (index % size), payload)
+        written.append((index, payload))
+        bench.ring["tail"] = (index + 1) % (2 * size)
+
+
+async def _fetch_ring(bench, size, total, batch, release_every=1, tail_during_fetch=False):
+    bench.release_every = release_every
+    base = bench.pool.buffer(size * DESC_BYTES, offset=0)
+    bench.ring.update(base=base, size=size, enable=1)
+    written = []
+    submitted_before = len(bench.submitted)
+    tail_moves = 0
+    while len(written) < total:
+        pending = (bench.ring["tail"] - int(bench.dut.ring_head.value)) % (2 * size)
+        room = min(size - pending, total - len(written), batch)
+        if room > 0 and not (tail_during_fetch and pending):
+            await _fill_ring(bench, base, size, room, written)
+        await bench.step()
+        # Publish one more entry while a descriptor read is in flight
+        if tail_during_fetch and int(bench.dut.u_ring.state.value) == 1 and \
+                len(written) < total and (bench.ring["tail"] - int(bench.dut.ring_head.value)) \
+                % (2 * size) < size:
+            await _fill_ring(bench, base, size, 1, written)
+            tail_moves += 1
+    await bench.run_until(lambda: len(bench.submitted) - submitted_before == total, 40 * total + 400,
+                          "ring drain")
+    for _ in range(20):
+        await bench.step()
+    bench.release_every = 1
+    got = bench.submitted[submitted_before:]
+    assert len(got) == total, f"{len(got)} descriptors entered, expected {total}"
+    for (cycle, head, image), (index, payload) in zip(got, written):
+        assert head == index, f"cycle {cycle}: descriptor entered at head {head}, expected {index}"
+        assert image == int.from_bytes(payload, "little"), f"entry {index}: image differs"
+    head = int(bench.dut.ring_head.value)
+    assert head == bench.ring["tail"], f"RING_HEAD {head}, expected the tail {bench.ring['tail']}"
+    ring_reads = [r for r in bench.slave.requests if r["id"] == ID_RING]
+    for request in ring_reads[-total:]:
+        assert request["len"] == DESC_LEN
+        assert base <= request["addr"] < base + size * DESC_BYTES
+    return tail_moves
+
+
+def _one_ring_read_at_a_time(bench):
+    """At most one descriptor read is in flight on the bus."""
+    requests = [r["cycle"] for r in bench.slave.requests if r["id"] == ID_RING]
+    lasts = [c for c, rid, last in bench.r_beats if rid == ID_RING and last]
+    for index, cycle in enumerate(requests[1:], start=1):
+        assert len([c for c in lasts if c < cycle]) >= index, \
+            f"descriptor read {index} issued at cycle {cycle} before the previous one ended"
+
+
+@cocotb.test()
+async def ring_fetch(dut):
+    """Ring sizes 1 and 256 with wrap, RING_TAIL written during a fetch, and slot back-pressure."""
+    bench = _bench(dut, latency=6)
+    await bench.start()
+
+    # Size 1: every descriptor lands in entry 0, and the count wraps at 2
+    await _fetch_ring(bench, size=1, total=5, batch=1)
+    dut._log.info("ring_fetch: size 1, 5 descriptors entered, RING_HEAD %d",
+                  int(dut.ring_head.value))
+
+    # Size 256, more than twice round, with slots released slowly
+    bench.ring.update(enable=0)
+    await bench.step()
+    bench.ring["tail"] = int(dut.ring_head.value)
+    await _fetch_ring(bench, size=256, total=600, batch=40, release_every=3)
+    dut._log.info("ring_fetch: size 256, 600 descriptors entered, RING_HEAD %d",
+                  int(dut.ring_head.value))
+
+    # RING_TAIL moves while a descriptor read is in flight
+    moves = await _fetch_ring(bench, size=256, total=12, batch=1, tail_during_fetch=True)
+    assert moves > 0, "no tail write landed during a descriptor read"
+    dut._log.info("ring_fetch: %d tail writes during descriptor reads", moves)
+
+    # An invalid size fetches nothing
+    requests = len(bench.slave.requests)
+    bench.ring.update(size=3, tail=(bench.ring["tail"] + 1) % 512)
+    for _ in range(100):
+        await bench.step()
+    assert len(bench.slave.requests) == requests, "a descriptor was read with RING_SIZE 3"
+    bench.ring.update(size=256, tail=int(dut.ring_head.value))
+
+    # No free slot when the data arrives: the descriptor waits, the APB submit goes first
+    base = bench.ring["base"]
+    written = []
+    await _fill_ring(bench, base, 256, 1, written)
+    await bench.run_until(lambda: int(dut.u_ring.state.value) == 1, 100, "fetch start")
+    bench.release_every = 0
+    bench.free_slots = 0
+    await bench.run_until(lambda: int(dut.ring_submit_valid.value), 200, "descriptor held")
+    entered = len(bench.submitted)
+    for _ in range(30):
+        await bench.step()
+    assert len(bench.submitted) == entered, "descriptor entered without a free slot"
+    bench.apb_submit = True
+    bench.free_slots = 1
+    for _ in range(3):
+        await bench.step()
+    assert len(bench.submitted) == entered, "ring descriptor entered in an APB submit cycle"
+    bench.apb_submit = False
+    await bench.run_until(lambda: len(bench.submitted) == entered + 1, 20, "held descriptor")
+    assert bench.submitted[-1][2] == int.from_bytes(written[0][1], "little")
+
+    # Clearing RING_ENABLE during a read still enters that descriptor, then stops
+    bench.release_every = 1
+    bench.free_slots = SLOTS
+    await _fill_ring(bench, base, 256, 3, written)
+    await bench.run_until(lambda: int(dut.u_ring.state.value) == 1, 100, "fetch start")
+    bench.ring["enable"] = 0
+    for _ in range(200):
+        await bench.step()
+    assert len(bench.submitted) == entered + 2, "RING_ENABLE clear did not stop after one read"
+    bench.ring["enable"] = 1
+    await bench.run_until(lambda: len(bench.submitted) == entered + 4, 400, "ring restart")
+
+    _one_ring_read_at_a_time(bench)
+    bench.check_protocol()
+    assert not bench.faults and not bench.halts, f"unexpected faults {bench.faults}"
+
+
+@cocotb.test()
+async def ring_read_error(dut):
+    """An error on a descriptor beat halts the ring; clearing HALTED reads the entry again."""
+    bench = _bench(dut, latency=10, seed_offset=1)
+    await bench.start()
+    size = 8
+    base = bench.pool.buffer(size * DESC_BYTES, offset=0)
+    bench.ring.update(base=base, size=size, enable=1)
+    written = []
+    await _fill_ring(bench, base, size, 5, written)
+    failing = 2
+    bench.memory.errors.add((base + failing * DESC_BYTES + 3 * BEAT_BYTES) // BEAT_BYTES)
+
+    await bench.run_until(lambda: bench.halts, 400, "halt")
+    halt_cycle, head = bench.halts[0]
+    assert head == failing, f"halted at RING_HEAD {head}, expected {failing}"
+    assert len(bench.submitted) == failing, f"{len(bench.submitted)} entered before the halt"
+    for _ in range(50):
+        await bench.step()
+    assert int(dut.ring_head.value) == failing
+    ring_reads = [r for r in bench.slave.requests if r["id"] == ID_RING]
+    assert len(ring_reads) == failing + 1, "a descriptor was read while halted"
+    assert [f[:3] for f in bench.faults] == [(FAULT_RING_FETCH, 0, failing)], bench.faults
+
+    # Repair the entry and clear HALTED
+    bench.memory.errors.clear()
+    bench.ring["halted"] = 0
+    await bench.run_until(lambda: len(bench.submitted) == 5, 400, "refetch")
+    for (cycle, head, image), (index, payload) in zip(bench.submitted, written):
+        assert head == index and image == int.from_bytes(payload, "little"), f"entry {index}"
+    _one_ring_read_at_a_time(bench)
+    bench.check_protocol()
+
+
+@cocotb.test()
+async def fault_merge(dut):
+    """A ring fault meets write-side faults: nothing is lost and the lower code goes first."""
+    bench = _bench(dut, latency=10, seed_offset=2)
+    await bench.start()
+    size = 4
+    base = bench.pool.buffer(size * DESC_BYTES, offset=0)
+    written = []
+    await _fill_ring(bench, base, size, 1, written)
+    bench.memory.errors.add((base + 3 * BEAT_BYTES) // BEAT_BYTES)
+
+    # Find the cycle of the ring fault on a first run, then replay it with write faults
+    bench.ring.update(base=base, size=size, enable=1)
+    start = bench.cycle
+    await bench.run_until(lambda: bench.faults, 400, "ring fault")
+    ring_offset = next(i for i, v in enumerate(bench.read_side_valid) if v) + 1 - start
+    dut._log.info("fault_merge: the read-side fault reaches the merge %d cycles after enable",
+                  ring_offset)
+    bench.dut.rst_n.value = 0
+    bench.slave.abandon()
+    bench.ring.update(enable=0, halted=0, tail=0)
+    for _ in range(3):
+        await bench.step()
+    bench.dut.rst_n.value = 1
+    bench.faults.clear()
+    bench.read_side_valid.clear()
+    await bench.step()
+    await _fill_ring(bench, base, size, 1, written)
+    bench.ring.update(enable=1)
+    start = bench.cycle
+    injected = []
+    for delta in (-3, -1, 0, 2, 3):
+        fault = (FAULT_BUS_ERROR if delta != 2 else 3, 0x40 + delta + 3, delta + 3)
+        bench.write_faults[start + ring_offset + delta] = fault
+        injected.append(fault)
+    await bench.run_until(lambda: len(bench.faults) == len(injected) + 1, 400, "merged faults")
+    for _ in range(10):
+        await bench.step()
+    seen = [f[:3] for f in bench.faults]
+    assert len(seen) == len(injected) + 1, seen
+    assert [f for f in seen if f[0] != FAULT_RING_FETCH] == injected, "write-side order lost"
+    ring_position = seen.index((FAULT_RING_FETCH, 0, 0))
+    # The write fault of the same cycle has the lower code, so it leaves first
+    same_cycle = injected[2]
+    assert seen.index(same_cycle) < ring_position, f"order {seen}"
+    dut._log.info("fault_merge: order %s", [f[0] for f in seen])
+    bench.check_protocol()
+
+
+# Group reads
+
+
+@cocotb.test()
+async def group_reads(dut):
+    """Random jobs with throttled AR and R channels and random stream back-pressure."""
+    bench = _bench(dut, latency=24, seed_offset=3)
+    await bench.start()
+    bench.slave.throttle(bench.rng, ar_busy=0.5, r_busy=0.3)
+    for sink in bench.sinks.values():
+        sink.ready_probability = 0.6
+    jobs = [bench.pool.job() for _ in range(8)]
+    jobs.append(bench.pool.job(layers=8, rbs=4, groups=3))
+    jobs.append(bench.pool.job(layers=1, rbs=2, groups=6))
+    await bench.run_jobs(jobs)
+    bench.check_packets(jobs)
+    bench.check_protocol()
+    assert not bench.faults, bench.faults
+    dut._log.info("group_reads: %d jobs, %d packets per stream, %d bursts", len(jobs),
+                  len(bench.sinks[RE].packets), len(bench.slave.requests))
+
+
+@cocotb.test()
+async def read_errors(dut):
+    """An error beat in a channel burst and in RE bursts: zero data, tuser on tlast, one fault."""
+    bench = _bench(dut, latency=20, seed_offset=4)
+    await bench.start()
+    job = bench.pool.job(layers=4, rbs=4, groups=3)
+    memory = bench.memory
+    memory.errors.add((job.address(CHANNEL, 0) + 2 * BEAT_BYTES) // BEAT_BYTES)
+    memory.errors.add((job.address(RE, 1) + 20 * BEAT_BYTES) // BEAT_BYTES)
+    memory.errors.add((job.address(RE, 1) + 70 * BEAT_BYTES) // BEAT_BYTES)
+    memory.errors.add((job.address(RE, 2) + 95 * BEAT_BYTES) // BEAT_BYTES)
+    await bench.run_jobs([job])
+    for _ in range(20):
+        await bench.step()
+    bench.check_packets([job])
+    faults = [f[:3] for f in bench.faults]
+    expected = [(FAULT_BUS_ERROR, job.job_id, 0), (FAULT_BUS_ERROR, job.job_id, 1),
+                (FAULT_BUS_ERROR, job.job_id, 2)]
+    assert faults == expected, f"faults {faults}, expected {expected}"
+    errors = [[p["error"] for p in bench.sinks[kind].packets] for kind in (CHANNEL, RE)]
+    assert errors == [[True, False, False], [False, True, True]], errors
+    bench.check_protocol()
+
+
+@cocotb.test()
+async def page_splits(dut):
+    """Buffers that start just below a 4 KB boundary split their bursts there."""
+    bench = _bench(dut, latency=12, seed_offset=5)
+    await bench.start()
+    jobs = [
+        bench.pool.job(layers=8, rbs=4, groups=3, channel_offset=PAGE_BYTES - 48,
+                       re_offset=PAGE_BYTES - 16),
+        bench.pool.job(layers=3, rbs=2, groups=5, channel_offset=PAGE_BYTES - 96,
+                       re_offset=PAGE_BYTES - 400),
+    ]
+    await bench.run_jobs(jobs)
+    bench.check_packets(jobs)
+    bench.check_protocol()
+    ends = [r for r in bench.slave.requests
+            if (r["addr"] + (r["len"] + 1) * BEAT_BYTES) % PAGE_BYTES == 0 and r["len"] + 1 < BURST_MAX]
+    assert len(ends) >= 4, "no short burst ended on a 4 KB boundary"
+    dut._log.info("page_splits: %d bursts cut at a 4 KB boundary", len(ends))
+
+
+async def _measure_rate(bench, latency):
+    dut = bench.dut
+    bench.slave.latency = latency
+    groups = 24
+    job = bench.pool.job(layers=8, rbs=2, groups=groups)
+    peak = 0
+
+    async def watch():
+        nonlocal peak
+        while True:
+            await FallingEdge(dut.clk)
+            peak = max(peak, int(dut.u_read.inflight_count.value))
+
+    watcher = cocotb.start_soon(watch())
+    first = {kind: len(bench.sinks[kind].packets) for kind in (CHANNEL, RE)}
+    await bench.run_jobs([job])
+    watcher.cancel()
+    bench.check_packets([job], first)
+    bench.check_protocol()
+    ends = [p["end"] for p in bench.sinks[RE].packets[first[RE]:]]
+    skip = 4
+    per_group = (ends[-1] - ends[skip - 1]) / (groups - skip)
+    target = 12 * job.rbs * RE_INTERVAL
+    dut._log.info(
+        "sustained_rate: read latency %d, %.1f cycles per 2-RB 8-layer group (target %d), "
+        "%d bursts in flight at most", latency, per_group, target, peak)
+    assert per_group <= target, f"{per_group:.1f} cycles per group, target {target}"
+    assert peak > 4, f"only {peak} bursts in flight"
+
+
+@cocotb.test()
+async def sustained_rate(dut):
+    """Read latency 64 and 128 with the sinks always ready: one group per 192 cycles or better."""
+    bench = _bench(dut, seed_offset=6)
+    await bench.start()
+    await _measure_rate(bench, 64)
+    await _measure_rate(bench, 128)
+
+
+@cocotb.test()
+async def abort_mid_job(dut):
+    """An abort ends the reads, completes the packets begun, drops the rest, then the next job runs."""
+    bench = _bench(dut, latency=40, seed_offset=8)
+    await bench.start()
+    for sink in bench.sinks.values():
+        sink.ready_probability = 0.7
+    job = bench.pool.job(layers=6, rbs=4, groups=8)
+    after = bench.pool.job(layers=2, rbs=3, groups=3)
+    bench.job_pulse = job
+    await bench.step()
+    await bench.run_until(lambda: len(bench.sinks[RE].packets) >= 2 and bench.sinks[RE].beats,
+                          20000, "mid-job")
+    bench.abort_pulse = job.slot
+    await bench.step()
+    abort_cycle = bench.aborts[-1][0]
+    bench.job_pulse = after
+    await bench.step()
+    last_old_beat = None
+
+    def old_data_done():
+        return not int(dut.u_read.cut.value)
+
+    await bench.run_until(old_data_done, 20000, "drain")
+    for cycle, rid, last in bench.r_beats:
+        if rid == ID_DATA:
+            last_old_beat = cycle
+    await bench.run_until(lambda: len(bench.sinks[RE].packets) and
+                          bench.sinks[RE].packets[-1]["header"] & 0xFF == after.job_id and
+                          (bench.sinks[RE].packets[-1]["header"] >> 8) & 0xFFFF == after.groups - 1,
+                          40000, "next job")
+    for _ in range(50):
+        await bench.step()
+    bench.check_protocol()
+
+    # No read of the aborted job after the abort took hold
+    old_ranges = job.ranges()
+    late = [r for r in bench.slave.requests if r["id"] == ID_DATA and r["cycle"] > abort_cycle + 2
+            and any(lo <= r["addr"] < hi for lo, hi in old_ranges)]
+    assert not late, f"reads of the aborted job after the abort: {late[:3]}"
+    new_reads = [r["cycle"] for r in bench.slave.requests if r["id"] == ID_DATA and
+                 not any(lo <= r["addr"] < hi for lo, hi in old_ranges)]
+    assert new_reads and min(new_reads) > last_old_beat, "next job read before the drain ended"
+
+    # Packets of the aborted job: only those begun by the abort, each whole
+    for kind in (CHANNEL, RE):
+        packets = bench.sinks[kind].packets
+        old = [p for p in packets if p["header"] & 0xFF == job.job_id]
+        new = [p for p in packets if p["header"] & 0xFF == after.job_id]
+        assert len(old) + len(new) == len(packets)
+        for group, packet in enumerate(old):
+            header, payload, _ = expected_packet(bench.memory, job, kind, group)
+            assert packet["header"] == header, f"stream {kind} group {group}: header"
+            assert len(packet["payload"]) == len(payload), f"stream {kind} group {group}: length"
+            assert all(a == b or a == 0 for a, b in zip(packet["payload"], payload)), \
+                f"stream {kind} group {group}: payload is neither memory data nor zero fill"
+            assert packet["offered"] <= abort_cycle + 1, \
+                f"stream {kind} group {group}: header offered at {packet['offered']}, abort at {abort_cycle}"
+        assert len(old) < job.groups, f"stream {kind}: the aborted job was not cut"
+        dut._log.info("abort_mid_job: stream %d carried %d of %d packets of the aborted job",
+                      kind, len(old), job.groups)
+    first = {kind: len(bench.sinks[kind].packets) - after.groups for kind in (CHANNEL, RE)}
+    bench.check_packets([after], first)
+
+
+@cocotb.test()
+async def reset_mid_traffic(dut):
+    """Reset with bursts in flight; late responses are ignored and the first cycle after reset works."""
+    bench = _bench(dut, latency=60, seed_offset=9)
+    await bench.start()
+    job = bench.pool.job(layers=8, rbs=4, groups=6)
+    size = 4
+    base = bench.pool.buffer(size * DESC_BYTES, offset=0)
+    bench.ring.update(base=base, size=size, enable=1)
+    written = []
+    await _fill_ring(bench, base, size, 2, written)
+    bench.job_pulse = job
+    await bench.step()
+    await bench.run_until(lambda: len(bench.sinks[CHANNEL].packets) >= 1 and
+                          int(dut.u_read.inflight_count.value) >= 3, 5000, "traffic")
+    stale = [r for r in bench.slave.requests if r["id"] == ID_DATA][-1]
+
+    # Reset for three cycles; the memory abandons its bursts and the registers clear
+    dut.rst_n.value = 0
+    bench.slave.abandon()
+    bench.ring.update(enable=0, base=0, size=0, tail=0, halted=0)
+    bench.free_slots = SLOTS
+    for _ in range(3):
+        await bench.step()
+        bench.check_reset_outputs()
+    for sink in bench.sinks.values():
+        sink.beats, sink.offered, sink.header_offered = [], None, None
+    bench.ring.update(base=base, size=size)
+
+    # A stale burst answers after reset, and a job starts in the first cycle
+    after = bench.pool.job(layers=5, rbs=2, groups=4)
+    counts = {kind: len(bench.sinks[kind].packets) for kind in (CHANNEL, RE)}
+    bench.slave.send({**stale, "len": 1})
+    bench.slave.send({"id": ID_RING, "addr": base, "len": 0})
+    dut.rst_n.value = 1
+    bench.job_pulse = after
+    await bench.step()
+    assert int(dut.m_axi_rready.value) == 1, "rready low in the first cycle after reset"
+    await bench.run_until(lambda: all(len(bench.sinks[k].packets) >= counts[k] + after.groups
+                                      for k in counts), 20000, "job after reset")
+    for _ in range(100):
+        await bench.step()
+    bench.check_packets([after], counts)
+    assert int(dut.ring_head.value) == 0
+    assert not bench.faults, bench.faults
+
+    # The ring works again from its first entry
+    bench.submitted.clear()
+    written = []
+    bench.ring.update(enable=1)
+    await _fill_ring(bench, base, size, 3, written)
+    await bench.run_until(lambda: len(bench.submitted) == 3, 400, "ring after reset")
+    for (cycle, head, image), (index, payload) in zip(bench.submitted, written):
+        assert head == index and image == int.from_bytes(payload, "little"), f"entry {index}"
+    bench.check_protocol()
+
+
+# Pytest entry point
+
+TESTCASES = ["ring_fetch", "ring_read_error", "fault_merge", "group_reads", "read_errors",
+             "page_splits", "sustained_rate", "abort_mid_job", "reset_mid_traffic"]
+
+
+@pytest.mark.parametrize("testcase", TESTCASES)
+def test_dma_read(testcase):
+    pmd_sim.run(
+        toplevel="pmd_dma_read_tb",
+        sources=SOURCES,
+        build_name="dma_read",
+        test_module="test_dma_read",
+        testcase=testcase,
+    )
