@@ -23,8 +23,7 @@ module pmd_dma_write_pack
   localparam int unsigned WORD_SHIFT = $clog2(AXI_BEAT_BYTES);
   localparam int unsigned RB_LAYERS_W = 7;
   localparam int unsigned BYTES_W = 12;
-  localparam int unsigned SIZE_STAGES = 3;
-  localparam int unsigned ADDRESS_STAGES = 5;
+  localparam int unsigned ADDRESS_STAGES = 8;
 
   // LLR bytes of one RB and one layer
   function automatic logic [6:0] rb_layer_bytes(mod_e modulation);
@@ -32,21 +31,13 @@ module pmd_dma_write_pack
   endfunction
 
   // Job table
-  logic      [    AXI_ADDR_W-1:0] slot_llr_addr   [         SLOTS];
-  logic      [   GROUP_IDX_W-1:0] slot_last_index [         SLOTS];
-  logic      [      STRIDE_W-1:0] slot_stride     [         SLOTS];
-  logic      [      STRIDE_W-1:0] slot_tail       [         SLOTS];
-  logic      [      JOB_ID_W-1:0] slot_job_id     [         SLOTS];
-
-  // Group size pipeline
   logic                           start_take;
-  logic      [   SIZE_STAGES-1:0] size_valid;
-  logic      [        SLOT_W-1:0] size_slot       [   SIZE_STAGES];
-  mod_e                           size_modulation;
-  logic      [   RB_LAYERS_W-1:0] size_rb_layers;
-  logic      [       BYTES_W-1:0] size_bytes;
-  logic      [       BYTES_W-1:0] size_round;
-  logic      [      STRIDE_W-1:0] size_words;
+  logic      [    AXI_ADDR_W-1:0] slot_llr_addr      [         SLOTS];
+  logic      [   GROUP_IDX_W-1:0] slot_last_index    [         SLOTS];
+  logic      [               2:0] slot_group_rbs     [         SLOTS];
+  logic      [               3:0] slot_layers        [         SLOTS];
+  mod_e                           slot_modulation    [         SLOTS];
+  logic      [      JOB_ID_W-1:0] slot_job_id        [         SLOTS];
 
   // LLR stream state
   llr_user_t                      user;
@@ -69,17 +60,21 @@ module pmd_dma_write_pack
   logic                           accept;
   logic                           write_word;
 
-  // Group address pipeline
+  // Group address pipeline, by stage
   logic      [ADDRESS_STAGES-1:0] address_valid;
-  logic      [       GROUP_W-1:0] address_entry   [ADDRESS_STAGES];
+  logic      [       GROUP_W-1:0] address_entry      [ADDRESS_STAGES];
+  logic      [   GROUP_IDX_W-1:0] address_index      [           3:0];
+  logic      [    AXI_ADDR_W-1:0] address_llr        [           5:1];
+  logic      [      STRIDE_W-1:0] address_tail       [           5:3];
   logic      [        SLOT_W-1:0] address_slot;
-  logic      [   GROUP_IDX_W-1:0] address_index;
+  mod_e                           address_modulation;
+  logic      [   RB_LAYERS_W-1:0] address_rb_layers;
+  logic      [       BYTES_W-1:0] address_bytes;
+  logic      [       BYTES_W-1:0] address_round;
+  logic      [      STRIDE_W-1:0] address_stride;
   logic      [     PRODUCT_W-1:0] address_product;
-  logic      [      STRIDE_W-1:0] address_tail    [           2:1];
-  logic      [        HALF_W-1:0] address_llr_low;
-  logic      [        HALF_W-1:0] address_llr_high[           2:1];
   logic      [          HALF_W:0] data_low;
-  logic      [    AXI_ADDR_W-1:0] data_address    [           4:3];
+  logic      [    AXI_ADDR_W-1:0] data_address       [           7:6];
   logic      [          HALF_W:0] block_low;
   logic      [    AXI_ADDR_W-1:0] block_address;
 
@@ -90,35 +85,12 @@ module pmd_dma_write_pack
     if (start_take) begin
       slot_llr_addr[job.slot]   <= job.desc.llr_addr;
       slot_last_index[job.slot] <= job.desc.group_count - 1'b1;
+      slot_group_rbs[job.slot]  <= job.desc.group_rbs;
+      slot_layers[job.slot]     <= job.desc.layers;
+      slot_modulation[job.slot] <= job.desc.modulation;
       slot_job_id[job.slot]     <= job.desc.job_id;
     end
   end
-
-  // Size the group, three cycles after the start
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      size_valid <= '0;
-    end else begin
-      size_valid <= {size_valid[SIZE_STAGES-2:0], start_take};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    size_slot[0]    <= job.slot;
-    size_modulation <= job.desc.modulation;
-    size_rb_layers  <= RB_LAYERS_W'(job.desc.group_rbs * job.desc.layers);
-    for (int stage = 1; stage < SIZE_STAGES; stage++) begin
-      size_slot[stage] <= size_slot[stage-1];
-    end
-    size_bytes <= BYTES_W'(size_rb_layers * rb_layer_bytes(size_modulation));
-    if (size_valid[SIZE_STAGES-1]) begin
-      slot_tail[size_slot[SIZE_STAGES-1]]   <= size_words;
-      slot_stride[size_slot[SIZE_STAGES-1]] <= size_words + 1'b1;
-    end
-  end
-
-  assign size_round = size_bytes + BYTES_W'(AXI_BEAT_BYTES - 1);
-  assign size_words = STRIDE_W'(size_round >> WORD_SHIFT);
 
   assign group.slot_job_id = slot_job_id;
 
@@ -222,41 +194,58 @@ module pmd_dma_write_pack
     end
   end
 
+  assign address_round  = address_bytes + BYTES_W'(AXI_BEAT_BYTES - 1);
+  assign address_stride = address_tail[3] + 1'b1;
+
   always_ff @(posedge clk) begin
     // Register the opened group
     address_entry[0] <= group.alloc_entry;
     address_slot     <= user.slot;
-    address_index    <= user.group_index;
+    address_index[0] <= user.group_index;
     for (int stage = 1; stage < ADDRESS_STAGES; stage++) begin
       address_entry[stage] <= address_entry[stage-1];
     end
+    for (int stage = 1; stage <= 3; stage++) begin
+      address_index[stage] <= address_index[stage-1];
+    end
+    for (int stage = 2; stage <= 5; stage++) begin
+      address_llr[stage] <= address_llr[stage-1];
+    end
+    for (int stage = 4; stage <= 5; stage++) begin
+      address_tail[stage] <= address_tail[stage-1];
+    end
+
+    // Size the group from its job
+    address_llr[1] <= slot_llr_addr[address_slot];
+    address_modulation <= slot_modulation[address_slot];
+    address_rb_layers <= RB_LAYERS_W'(slot_group_rbs[address_slot] * slot_layers[address_slot]);
+    address_bytes <= BYTES_W'(address_rb_layers * rb_layer_bytes(address_modulation));
+    address_tail[3] <= STRIDE_W'(address_round >> WORD_SHIFT);
 
     // Multiply the index by the stride
-    address_product <= address_index * slot_stride[address_slot];
-    address_tail[1] <= slot_tail[address_slot];
-    address_llr_low <= slot_llr_addr[address_slot][HALF_W-1:0];
-    address_llr_high[1] <= slot_llr_addr[address_slot][AXI_ADDR_W-1:HALF_W];
+    address_product <= address_index[3] * address_stride;
 
     // Add the low half
-    data_low <= (HALF_W + 1)'(address_llr_low) + (HALF_W + 1)'({address_product, WORD_SHIFT'(0)});
-    address_tail[2] <= address_tail[1];
-    address_llr_high[2] <= address_llr_high[1];
+    data_low           <= (HALF_W + 1)'(address_llr[4][HALF_W-1:0]) +
+        (HALF_W + 1)'({address_product, WORD_SHIFT'(0)});
 
     // Carry into the high half and offset the status block
-    data_address[3] <= {address_llr_high[2] + HALF_W'(data_low[HALF_W]), data_low[HALF_W-1:0]};
-    block_low           <= (HALF_W + 1)'(data_low[HALF_W-1:0]) +
-        (HALF_W + 1)'({address_tail[2], WORD_SHIFT'(0)});
+    data_address[6] <= {
+      address_llr[5][AXI_ADDR_W-1:HALF_W] + HALF_W'(data_low[HALF_W]), data_low[HALF_W-1:0]
+    };
+    block_low          <= (HALF_W + 1)'(data_low[HALF_W-1:0]) +
+        (HALF_W + 1)'({address_tail[5], WORD_SHIFT'(0)});
 
     // Carry into the status block's high half
-    data_address[4] <= data_address[3];
+    data_address[7] <= data_address[6];
     block_address <= {
-      data_address[3][AXI_ADDR_W-1:HALF_W] + HALF_W'(block_low[HALF_W]), block_low[HALF_W-1:0]
+      data_address[6][AXI_ADDR_W-1:HALF_W] + HALF_W'(block_low[HALF_W]), block_low[HALF_W-1:0]
     };
   end
 
   assign group.address_valid = address_valid[ADDRESS_STAGES-1];
   assign group.address_entry = address_entry[ADDRESS_STAGES-1];
-  assign group.address_data  = data_address[4];
+  assign group.address_data  = data_address[7];
   assign group.address_block = block_address;
 
 endmodule

@@ -30,6 +30,7 @@ module pmd_dma_write_track
   logic         [        GROUPS-1:0] formed;
   logic         [        GROUPS-1:0] data_done;
   logic         [        GROUPS-1:0] llr_error;
+  logic         [        GROUPS-1:0] block_issued;
   logic         [        GROUPS-1:0] block_done;
   logic         [        GROUPS-1:0] block_error;
   logic         [        GROUPS-1:0] fault_sent;
@@ -88,7 +89,7 @@ module pmd_dma_write_track
   end
 
   assign burst.block_valid = valid[block_pointer] && closed[block_pointer] &&
-      data_done[block_pointer] && address_ready[block_pointer] && !block_done[block_pointer];
+      data_done[block_pointer] && address_ready[block_pointer] && !block_issued[block_pointer];
   assign burst.block_entry = block_pointer;
   assign burst.block_address = entry_block[block_pointer];
   assign burst.block_word = block_word;
@@ -109,6 +110,7 @@ module pmd_dma_write_track
       formed         <= '0;
       data_done      <= '0;
       llr_error      <= '0;
+      block_issued   <= '0;
       block_done     <= '0;
       block_error    <= '0;
       fault_sent     <= '0;
@@ -124,6 +126,14 @@ module pmd_dma_write_track
       retired.valid <= retire;
       fault.valid   <= 1'b0;
 
+      // Mark the groups whose LLR bursts all have their responses. The open
+      // below must win, because the entry's old count may still match.
+      for (int entry = 0; entry < GROUPS; entry++) begin
+        if (formed[entry] && responded == entry_formed[entry]) begin
+          data_done[entry] <= 1'b1;
+        end
+      end
+
       // Open an entry
       if (group.open_valid) begin
         valid[group.open_entry]         <= 1'b1;
@@ -132,6 +142,7 @@ module pmd_dma_write_track
         formed[group.open_entry]        <= 1'b0;
         data_done[group.open_entry]     <= 1'b0;
         llr_error[group.open_entry]     <= 1'b0;
+        block_issued[group.open_entry]  <= 1'b0;
         block_done[group.open_entry]    <= 1'b0;
         block_error[group.open_entry]   <= 1'b0;
         fault_sent[group.open_entry]    <= 1'b0;
@@ -150,11 +161,6 @@ module pmd_dma_write_track
       if (burst.formed_valid) begin
         formed[burst.formed_entry] <= 1'b1;
       end
-      for (int entry = 0; entry < GROUPS; entry++) begin
-        if (formed[entry] && responded == entry_formed[entry]) begin
-          data_done[entry] <= 1'b1;
-        end
-      end
       if (group.accept_valid) begin
         accepted[group.accept_entry] <= 1'b1;
       end
@@ -162,7 +168,8 @@ module pmd_dma_write_track
         status_seen[accept_delayed_entry] <= 1'b1;
       end
       if (burst.block_ready) begin
-        block_pointer <= block_pointer + 1'b1;
+        block_issued[block_pointer] <= 1'b1;
+        block_pointer               <= block_pointer + 1'b1;
       end
 
       // Take a write response
