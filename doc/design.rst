@@ -121,3 +121,66 @@ engines with the PED left out of the key, so their latency equals that of a sort
 The K-best levels and the list LLR unit run on a gated clock. The gate opens when the RE
 issue sends a K-best RE, for every broadcast (to update the context copies), and while
 either unit holds work, and CTRL.KBEST_CLK_FORCE or reset holds it open.
+
+CPE DMA read side
+-----------------
+
+``pmd_dma`` connects its units to the AXI4 master port. The read side fetches descriptors
+and turns each group's channel and RE buffers into the packets that ingest takes.
+
+======================== ============================ ==============================================
+Module                   File                         Role
+======================== ============================ ==============================================
+``pmd_dma_ring``         ``pmd_dma_ring.sv``          Descriptor fetch, RING_HEAD, halt, RING_FETCH
+``pmd_dma_read``         ``pmd_dma_read.sv``          Job tracking, burst sizing and issue, bursts
+                                                      in flight, BUS_ERROR, abort drain
+``pmd_dma_stream``       ``pmd_dma_stream.sv``        Stream buffer, packet queue, header and
+                                                      payload beats (one per stream)
+``pmd_dma_arbiter``      ``pmd_dma_arbiter.sv``       AR channel shared by ID, R routed by ID
+``pmd_dma_fault_merge``  ``pmd_dma_fault_merge.sv``   One DMA fault per cycle
+``pmd_dma_write``        ``pmd_dma_write*.sv``        LLR and status writes, group retirement
+======================== ============================ ==============================================
+
+The read engine takes a job when it starts on ``pmd_job_if`` and walks its groups in
+order, the channel packet before the RE packet. A burst is sized in one cycle (at most 16
+beats, within the packet and the 4 KB page) and issued in a later cycle once its stream
+buffer has room for all of it, fewer than 8 bursts are in flight and, for a packet's first
+burst, the stream's four-entry packet queue has space. The issue reserves the burst's
+beats in the buffer and records the burst in the in-flight queue. Data of ID 0 returns in
+issue order, so the head of that queue names the stream of every beat. A failed beat is
+written as zero with an error flag, and the first failed beat of a group raises BUS_ERROR.
+
+Bursts are issued in strict group order, and a packet's header is offered as soon as its
+first burst is issued. Ingest can therefore see both headers of a group before any of its
+data is in, and a buffer only ever waits for ingest to take data that ingest is able to
+take. This matters because an RE packet of a 4-RB group (96 buffer beats) is larger than
+the 64-beat RE buffer.
+
+Each buffer beat gives two stream beats, the low half first. The registered output of the
+buffer RAM holds the beat being sent, and the next RAM read is issued with the handshake of
+the high half, so a stream sends one beat per cycle. ``tuser`` is the OR of the error flags
+of the packet's beats, shown on ``tlast``.
+
+When an abort hits the job that the engine holds, it stops issuing and both streams drain.
+A stream that has offered a header keeps taking the reserved beats of that packet, and once
+nothing reserved is left it sends the rest of the packet as zero beats. Everything else
+that arrives is dropped, and the packet queue is cleared. The engine takes the next job
+once both streams are empty and no burst is in flight. A job that starts during the drain
+waits in a one-entry register, and an abort of that job clears it.
+
+The ring unit reads one descriptor at a time and holds it on the submit path until the
+register file accepts it. After a failed read it waits until HALTED is set before it may
+read again, so a clear of HALTED always restarts from the failing entry. The arbiter grants
+the ring first and keeps a grant until ``arready``, so the address stays stable. Read data
+is registered once before it is routed, and ``rready`` is ``rst_n``. The fault merge keeps a
+two-entry queue per side and sends the lower code first, the read side on a tie.
+
+The read side's sustained rate was measured by ``make test`` (``test_dma_read.py``,
+sustained_rate) with 8-layer 2-RB groups and the streams always ready:
+
+============= ===================== ==========
+Read latency  Cycles per group      Target
+============= ===================== ==========
+64 cycles     97                    192
+128 cycles    124                   192
+============= ===================== ==========

@@ -457,7 +457,9 @@ ingest a channel packet and an RE packet with headers made from the descriptor. 
 reads use ID 0. The DMA keeps up to 8 group read bursts in flight and issues a burst only
 when its stream buffer has room for all of its data (32 beats for channel matrices, 64 for
 REs), so ``m_axi_rready`` is always high. This holds one RE every 8 cycles at 8 layers,
-64-QAM and 2-RB groups for any read latency up to 128 cycles.
+64-QAM and 2-RB groups for any read latency up to 128 cycles. The header beat of a packet is
+offered once the packet's first burst has been issued, without waiting for its data,
+because an RE packet of a 4-RB group is larger than the RE buffer.
 
 An error response on any beat of a group's reads makes the group BUS_ERROR. The failing
 beat's data is replaced by zero and the packet is passed on whole, and the group then
@@ -500,9 +502,11 @@ Abort in the CPE
 
 An abort of a queued CPE job acts as in the handset, and the DMA reads nothing for it.
 When an abort ends the input of the job that the DMA is reading, the DMA issues no further
-read for that job. Packets whose header beat it has passed to ingest are completed with
-their data, which ingest drops, and the data of reads for packets not yet begun is
-received and dropped. The next job's reads start after that. Because ingest ends the
+read for that job. A packet whose header beat the DMA has offered to ingest is completed
+to its full length, which ingest drops. Its beats carry the data of the reads issued
+before the abort and zero in place of data that was never requested. The data of reads for
+packets not yet begun is received and dropped. The next job's reads start once every read
+of the aborted job has been answered. Because ingest ends the
 job's input at once, up to one packet per stream of the aborted job that the DMA had
 already begun may still reach ingest after it and be dropped as PKT_STRAY. The groups of
 the job that hold a context are written as the Abort section gives, and no burst is left

@@ -57,6 +57,11 @@ Test                    Stimulus and checks
 ``test_list_llr``       Random unsorted lists, every modulation and layer count
 ``test_pack``           Backpressure, detectors overtaking in the reorder buffer, missing
                         hypotheses with a gain below one, zero layers, MALFORMED groups
+``test_dma_read``       CPE only. Ring fetch at sizes 1 and 256 with wrap, RING_TAIL writes
+                        during a fetch, slot and enable changes, a failed descriptor read and
+                        its restart, group reads against memory with throttled AR and R,
+                        read errors, 4 KB splits, sustained rate at read latency 64 and 128,
+                        abort in mid-job, reset in mid-traffic, fault merge order
 ======================= ====================================================================
 
 Top-level tests
