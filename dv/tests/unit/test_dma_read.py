@@ -324,6 +324,7 @@ class Bench:
         self.write_faults = {}
         self.job_pulse = None
         self.abort_pulse = None
+        self.abort_trigger = None
         self.read_side_valid = []
 
     async def start(self):
@@ -385,6 +386,9 @@ class Bench:
             dut.job_slot.value = job.slot
             self.starts.append((self.cycle, job))
             self.job_pulse = None
+        if self.abort_trigger is not None and self.abort_trigger[1]():
+            self.abort_pulse = self.abort_trigger[0]
+            self.abort_trigger = None
         if self.abort_pulse is not None:
             dut.job_abort_valid.value = 1
             dut.job_abort_slot.value = self.abort_pulse
@@ -786,6 +790,80 @@ async def sustained_rate(dut):
     await _measure_rate(bench, 128)
 
 
+async def _abort_case(bench, job, after, trigger, what):
+    """Abort job when trigger() holds, start the next job at once, and check both."""
+    dut = bench.dut
+    first = {kind: len(bench.sinks[kind].packets) for kind in (CHANNEL, RE)}
+    requests_before = len(bench.slave.requests)
+    bench.job_pulse = job
+    await bench.step()
+    bench.abort_trigger = (job.slot, trigger)
+    await bench.run_until(lambda: bench.abort_trigger is None, 20000, f"{what}: trigger")
+    abort_cycle = bench.aborts[-1][0]
+    bench.job_pulse = after
+    await bench.step()
+    await bench.run_until(lambda: not int(dut.u_read.cut.value), 20000, f"{what}: drain")
+    last_old_beat = max(cycle for cycle, rid, _ in bench.r_beats if rid == ID_DATA)
+    await bench.run_until(lambda: all(len(bench.sinks[k].packets) > first[k] and
+                                      bench.sinks[k].packets[-1]["header"] & 0xFF == after.job_id
+                                      and (bench.sinks[k].packets[-1]["header"] >> 8) & 0xFFFF
+                                      == after.groups - 1 for k in first),
+                          40000, f"{what}: next job")
+    for _ in range(50):
+        await bench.step()
+    bench.check_protocol()
+
+    # No read of the aborted job after the abort. The slave counts a request in the cycle
+    # after the address handshake, so a burst issued before the abort shows by abort_cycle + 1.
+    requests = bench.slave.requests[requests_before:]
+    old_ranges = job.ranges()
+
+    def old(request):
+        return any(lo <= request["addr"] < hi for lo, hi in old_ranges)
+
+    late = [r for r in requests if r["id"] == ID_DATA and r["cycle"] > abort_cycle + 1 and old(r)]
+    assert not late, f"{what}: reads of the aborted job after the abort: {late[:3]}"
+    new_reads = [r["cycle"] for r in requests if r["id"] == ID_DATA and not old(r)]
+    assert new_reads and min(new_reads) > last_old_beat, \
+        f"{what}: next job read before the drain ended"
+
+    # Packets of the aborted job: only those begun by the abort, each whole, with the data
+    # of the beats that were read and zero for the beats never requested
+    requested = set()
+    for request in requests:
+        if request["id"] == ID_DATA:
+            for beat in range(request["len"] + 1):
+                requested.add(request["addr"] + beat * BEAT_BYTES)
+    filled = 0
+    for kind in (CHANNEL, RE):
+        packets = bench.sinks[kind].packets[first[kind]:]
+        cut = [p for p in packets if p["header"] & 0xFF == job.job_id]
+        rest = [p for p in packets if p["header"] & 0xFF == after.job_id]
+        assert len(cut) + len(rest) == len(packets)
+        assert len(cut) < job.groups, f"{what}: stream {kind}: the aborted job was not cut"
+        for group, packet in enumerate(cut):
+            where = f"{what}: stream {kind} group {group}"
+            header, payload, _ = expected_packet(bench.memory, job, kind, group)
+            assert packet["header"] == header, f"{where}: header"
+            assert len(packet["payload"]) == len(payload), f"{where}: length"
+            address = job.address(kind, group)
+            unread = [i for i in range(len(payload))
+                      if address + (i // 2) * BEAT_BYTES not in requested]
+            fill = [0 if i in unread else value for i, value in enumerate(payload)]
+            mismatch = [i for i, (a, b) in enumerate(zip(packet["payload"], fill)) if a != b]
+            assert not mismatch, f"{where}: payload differs at {mismatch[:8]}"
+            assert packet["offered"] <= abort_cycle + 1, \
+                f"{where}: header offered at {packet['offered']}, abort at {abort_cycle}"
+            if unread:
+                filled += 1
+                dut._log.info("%s: stream %d group %d ends with %d zero beats", what, kind,
+                              group, len(unread))
+        dut._log.info("%s: stream %d carried %d of %d packets of the aborted job", what, kind,
+                      len(cut), job.groups)
+    bench.check_packets([after], {k: len(bench.sinks[k].packets) - after.groups for k in first})
+    return filled
+
+
 @cocotb.test()
 async def abort_mid_job(dut):
     """An abort ends the reads, completes the packets begun, drops the rest, then the next job runs."""
@@ -793,62 +871,37 @@ async def abort_mid_job(dut):
     await bench.start()
     for sink in bench.sinks.values():
         sink.ready_probability = 0.7
+
+    # Abort in the middle of an RE packet, with its later bursts not yet issued
     job = bench.pool.job(layers=6, rbs=4, groups=8)
     after = bench.pool.job(layers=2, rbs=3, groups=3)
-    bench.job_pulse = job
-    await bench.step()
-    await bench.run_until(lambda: len(bench.sinks[RE].packets) >= 2 and bench.sinks[RE].beats,
-                          20000, "mid-job")
-    bench.abort_pulse = job.slot
-    await bench.step()
-    abort_cycle = bench.aborts[-1][0]
-    bench.job_pulse = after
-    await bench.step()
-    last_old_beat = None
+    filled = await _abort_case(
+        bench, job, after,
+        lambda: len(bench.sinks[RE].packets) >= 2 and bench.sinks[RE].beats, "mid_packet")
+    assert filled, "no packet was cut before all of its reads were issued"
 
-    def old_data_done():
-        return not int(dut.u_read.cut.value)
+    # Abort in a cycle in which a burst is ready to issue, with the begun packet's data
+    # still in flight
+    bench.slave.latency = 100
+    job = bench.pool.job(layers=8, rbs=4, groups=6)
+    after = bench.pool.job(layers=1, rbs=2, groups=2)
+    first_re = len(bench.sinks[RE].packets)
+    await _abort_case(
+        bench, job, after,
+        lambda: len(bench.sinks[RE].packets) > first_re and bench.sinks[RE].beats and
+        int(dut.u_read.issue.value) == 1, "burst_ready")
 
-    await bench.run_until(old_data_done, 20000, "drain")
-    for cycle, rid, last in bench.r_beats:
-        if rid == ID_DATA:
-            last_old_beat = cycle
-    await bench.run_until(lambda: len(bench.sinks[RE].packets) and
-                          bench.sinks[RE].packets[-1]["header"] & 0xFF == after.job_id and
-                          (bench.sinks[RE].packets[-1]["header"] >> 8) & 0xFFFF == after.groups - 1,
-                          40000, "next job")
-    for _ in range(50):
-        await bench.step()
-    bench.check_protocol()
+    # Abort while the RE stream waits for data of its begun packet that is still in flight
+    stream = dut.u_read.u_re_stream
 
-    # No read of the aborted job after the abort took hold
-    old_ranges = job.ranges()
-    late = [r for r in bench.slave.requests if r["id"] == ID_DATA and r["cycle"] > abort_cycle + 2
-            and any(lo <= r["addr"] < hi for lo, hi in old_ranges)]
-    assert not late, f"reads of the aborted job after the abort: {late[:3]}"
-    new_reads = [r["cycle"] for r in bench.slave.requests if r["id"] == ID_DATA and
-                 not any(lo <= r["addr"] < hi for lo, hi in old_ranges)]
-    assert new_reads and min(new_reads) > last_old_beat, "next job read before the drain ended"
+    def waiting():
+        return (int(stream.state.value) == 2 and int(stream.beat_valid.value) == 0 and
+                int(stream.write_pointer.value) == int(stream.read_pointer.value) and
+                int(stream.fetch_left.value) > 0 and int(stream.reserved.value) > 0)
 
-    # Packets of the aborted job: only those begun by the abort, each whole
-    for kind in (CHANNEL, RE):
-        packets = bench.sinks[kind].packets
-        old = [p for p in packets if p["header"] & 0xFF == job.job_id]
-        new = [p for p in packets if p["header"] & 0xFF == after.job_id]
-        assert len(old) + len(new) == len(packets)
-        for group, packet in enumerate(old):
-            header, payload, _ = expected_packet(bench.memory, job, kind, group)
-            assert packet["header"] == header, f"stream {kind} group {group}: header"
-            assert len(packet["payload"]) == len(payload), f"stream {kind} group {group}: length"
-            assert all(a == b or a == 0 for a, b in zip(packet["payload"], payload)), \
-                f"stream {kind} group {group}: payload is neither memory data nor zero fill"
-            assert packet["offered"] <= abort_cycle + 1, \
-                f"stream {kind} group {group}: header offered at {packet['offered']}, abort at {abort_cycle}"
-        assert len(old) < job.groups, f"stream {kind}: the aborted job was not cut"
-        dut._log.info("abort_mid_job: stream %d carried %d of %d packets of the aborted job",
-                      kind, len(old), job.groups)
-    first = {kind: len(bench.sinks[kind].packets) - after.groups for kind in (CHANNEL, RE)}
-    bench.check_packets([after], first)
+    job = bench.pool.job(layers=4, rbs=4, groups=4)
+    after = bench.pool.job(layers=3, rbs=2, groups=2)
+    await _abort_case(bench, job, after, waiting, "data_in_flight")
 
 
 @cocotb.test()
