@@ -1,5 +1,7 @@
-// Checkers and their binds for the handset build
+// Checkers and their binds. Binds to CPE units do nothing in the handset build.
+dv/sva/pmd_axi_checker.sv
 dv/sva/pmd_cordic_checker.sv
+dv/sva/pmd_dma_write_checker.sv
 dv/sva/pmd_ingest_checker.sv
 dv/sva/pmd_job_queue_checker.sv
 dv/sva/pmd_kbest_checker.sv
@@ -17,6 +19,8 @@ dv/sva/pmd_regs_checker.sv
 dv/sva/pmd_rinv_checker.sv
 dv/sva/pmd_select_checker.sv
 dv/sva/pmd_cordic_bind.sv
+dv/sva/pmd_dma_bind.sv
+dv/sva/pmd_dma_write_bind.sv
 dv/sva/pmd_ingest_bind.sv
 dv/sva/pmd_job_queue_bind.sv
 dv/sva/pmd_kbest_bind.sv

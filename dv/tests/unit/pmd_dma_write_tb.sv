@@ -119,7 +119,7 @@ module pmd_dma_write_tb
   assign u_axi.bvalid  = m_axi_bvalid;
   assign m_axi_bready  = u_axi.bready;
 
-  // Read channels stay idle
+  // Read channels stay idle, with rready as the read side drives it
   assign u_axi.arid    = '0;
   assign u_axi.araddr  = '0;
   assign u_axi.arlen   = '0;
@@ -136,7 +136,7 @@ module pmd_dma_write_tb
   assign u_axi.rresp   = '0;
   assign u_axi.rlast   = 1'b0;
   assign u_axi.rvalid  = 1'b0;
-  assign u_axi.rready  = 1'b0;
+  assign u_axi.rready  = rst_n;
 
   // Job start as the queue hands it to ingest
   always_comb begin
@@ -211,6 +211,49 @@ module pmd_dma_write_tb
       .group_status(u_group_status),
       .retired     (u_retired),
       .fault       (u_fault)
+  );
+
+  // Check the master side of the bus, as the bind on the CPE DMA does
+  pmd_axi_checker u_axi_checker (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .awid   (u_axi.awid),
+      .awaddr (u_axi.awaddr),
+      .awlen  (u_axi.awlen),
+      .awsize (u_axi.awsize),
+      .awburst(u_axi.awburst),
+      .awlock (u_axi.awlock),
+      .awcache(u_axi.awcache),
+      .awprot (u_axi.awprot),
+      .awqos  (u_axi.awqos),
+      .awvalid(u_axi.awvalid),
+      .awready(u_axi.awready),
+      .wdata  (u_axi.wdata),
+      .wstrb  (u_axi.wstrb),
+      .wlast  (u_axi.wlast),
+      .wvalid (u_axi.wvalid),
+      .wready (u_axi.wready),
+      .bid    (u_axi.bid),
+      .bresp  (u_axi.bresp),
+      .bvalid (u_axi.bvalid),
+      .bready (u_axi.bready),
+      .arid   (u_axi.arid),
+      .araddr (u_axi.araddr),
+      .arlen  (u_axi.arlen),
+      .arsize (u_axi.arsize),
+      .arburst(u_axi.arburst),
+      .arlock (u_axi.arlock),
+      .arcache(u_axi.arcache),
+      .arprot (u_axi.arprot),
+      .arqos  (u_axi.arqos),
+      .arvalid(u_axi.arvalid),
+      .arready(u_axi.arready),
+      .rid    (u_axi.rid),
+      .rdata  (u_axi.rdata),
+      .rresp  (u_axi.rresp),
+      .rlast  (u_axi.rlast),
+      .rvalid (u_axi.rvalid),
+      .rready (u_axi.rready)
   );
 
 endmodule

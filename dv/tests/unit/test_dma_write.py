@@ -721,6 +721,9 @@ SOURCES = [
     "rtl/pmd_dma_write.sv",
     "dv/sva/pmd_ram_checker.sv",
     "dv/sva/pmd_ram_1r1w_bind.sv",
+    "dv/sva/pmd_axi_checker.sv",
+    "dv/sva/pmd_dma_write_checker.sv",
+    "dv/sva/pmd_dma_write_bind.sv",
     "dv/tests/unit/pmd_dma_write_tb.sv",
 ]
 
