@@ -121,3 +121,49 @@ engines with the PED left out of the key, so their latency equals that of a sort
 The K-best levels and the list LLR unit run on a gated clock. The gate opens when the RE
 issue sends a K-best RE, for every broadcast (to update the context copies), and while
 either unit holds work, and CTRL.KBEST_CLK_FORCE or reset holds it open.
+
+CPE DMA write engine
+--------------------
+
+``pmd_dma_write`` takes the core's LLR stream and writes every group to memory as the
+LLR output section of the interface specification gives. It has three units that share
+a table of four group entries. An entry is opened by a group's first beat and freed when
+the group retires, so at most four groups are between the core and the job queue.
+
+=========================== ============================================================
+Module                      Role
+=========================== ============================================================
+``pmd_dma_write_pack``      Job table, pairing of LLR beats into 128-bit words, group
+                            open and close, group and status block addresses
+``pmd_dma_write_burst``     Burst forming, write address and write data channels
+``pmd_dma_write_track``     Write responses, status block requests, retirement,
+                            ``pending``, fault BUS_ERROR
+=========================== ============================================================
+
+The packer writes each pair of 64-bit beats (the even beat in bits 63:0) into a 64-word
+buffer (``pmd_ram_1r1w``, 128 bits wide) and pads a group's odd last beat with zeros. At
+a job start it stores the job's llr_addr, last group index, size and job ID by slot. The
+group address pipeline takes eight cycles from the group's first beat: it forms the
+stride from group_rbs, layers and modulation with one multiply per stage, multiplies it by
+the group index, and adds the result to llr_addr in 32-bit halves. A beat may therefore
+follow its job start in the next cycle.
+
+The burst unit cuts each group's words into bursts in order. A burst ends after 16 words
+or at a 4 KB boundary, and a shorter burst is formed only once the group has closed, so
+every burst's words are in the buffer before its address is issued. Status block requests
+go ahead of LLR bursts on the address channel. At most eight bursts are between the
+address being loaded and its response, and the data of a burst starts only after its
+address has been taken. Every write uses ID 0, so responses arrive in issue order and the
+tracker matches them with a queue of the issued bursts.
+
+The tracker requests a group's status block once every LLR burst of the group has its
+response, with the code replaced by BUS_ERROR after an LLR burst error unless the group is
+ABORTED. A group retires once its status block response has arrived and the core's status
+pulse has been seen. The status beat of a job's last group is held on the stream until its
+status block response has arrived, so that group always retires last. ``pending[slot]`` is
+set from the core's status pulse of a group of that slot through the cycle of its retire
+pulse.
+
+With 64-cycle write responses and whole groups of 8 layers, 64-QAM and 2 RBs sent at one
+beat per cycle, no beat waits except the job's last status beat (``sustained_rate`` in
+``test_dma_write.py``).

@@ -57,6 +57,11 @@ Test                    Stimulus and checks
 ``test_list_llr``       Random unsorted lists, every modulation and layer count
 ``test_pack``           Backpressure, detectors overtaking in the reorder buffer, missing
                         hypotheses with a gain below one, zero layers, MALFORMED groups
+``test_dma_write``      CPE write engine against a small AXI write slave: LLR layout and
+                        padding for every modulation and layer count, large group indices,
+                        4 KB splits, held responses, SLVERR on LLR bursts and status blocks,
+                        aborted groups, throttled channels, reset in mid-burst, an access in
+                        the first cycle after reset, sustained rate
 ======================= ====================================================================
 
 Top-level tests
