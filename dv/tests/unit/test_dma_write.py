@@ -326,7 +326,9 @@ class Bench:
             await ReadOnly()
             self.offered_cycles += 1
             if int(dut.llr_tready.value):
-                self.items.pop(0)
+                # The test may have dropped the queue while this beat was offered
+                if self.items and self.items[0] is item:
+                    self.items.pop(0)
                 self.offering = False
                 if status:
                     self.accepted.append((self.cycle, group))
@@ -626,8 +628,12 @@ async def reset_mid_burst(dut):
     bench.start(job)
     for group in job_groups(bench, job):
         bench.send(group)
-    while len(bench.aw_cycles) < 4 or len(bench.slave.responses) < 2:
+    # Wait for a write burst half sent while earlier responses are still due
+    while True:
         await FallingEdge(dut.clk)
+        await ReadOnly()
+        if len(bench.slave.responses) >= 2 and int(dut.m_axi_wvalid.value) and not int(dut.m_axi_wlast.value):
+            break
     late = len(bench.slave.responses)
     dut._log.info("reset with %d responses still to come", late)
     assert late > 0, "the reset must come with responses outstanding"
