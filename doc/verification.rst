@@ -62,6 +62,11 @@ Test                    Stimulus and checks
                         its restart, group reads against memory with throttled AR and R,
                         read errors, 4 KB splits, sustained rate at read latency 64 and 128,
                         abort in mid-job, reset in mid-traffic, fault merge order
+``test_dma_write``      CPE write engine against a small AXI write slave: LLR layout and
+                        padding for every modulation and layer count, large group indices,
+                        4 KB splits, held responses, SLVERR on LLR bursts and status blocks,
+                        aborted groups, throttled channels, reset in mid-burst, an access in
+                        the first cycle after reset, sustained rate
 ======================= ====================================================================
 
 Top-level tests
