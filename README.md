@@ -21,6 +21,9 @@ ASAP7.
 - Handset top `pmd_top_hs`: 4 receive antennas, 1 to 4 layers, channel and RE packets on
   64-bit AXI4-Stream, LLRs on a 64-bit AXI4-Stream with backpressure, APB4 registers and
   an interrupt.
+- CPE top `pmd_top_cpe`: 8 receive antennas, 1 to 8 layers, a 128-bit AXI4 master that
+  fetches descriptors from a ring in memory, reads each group's channel and REs, and
+  writes LLRs and group status blocks back (see known issue 1).
 - QPSK, 16-QAM and 64-QAM; groups of 1 to 4 RBs (12 to 48 REs).
 - Per-group shared exponent from the largest channel component and sigma, input and
   received-sample saturation counts.
@@ -116,12 +119,14 @@ top has not been synthesized or laid out (see the known issues).
 
 The test suite passes with these items open. Each has its reason.
 
-1. The CPE top (`pmd_top_cpe`) and its AXI4 DMA master (`pmd_dma`) are not built. The CPE
-   parameters of every unit are tested at unit level, and the 8x8 arithmetic in the model,
-   but no CPE build is shipped, so review finding DR7 is open.
+1. The CPE top (`pmd_top_cpe`) with its AXI4 DMA master (`pmd_dma`) passes `make lint`
+   and `make elab`, but it has no top-level test. The core's CPE paths (read-error groups,
+   the LLR sideband, ring submits and pending status) and the DMA units are tested at unit
+   level only, so review finding DR7 stays open until a CPE top-level test runs.
 2. An abort of a job whose input ingest has partly read is built but not tested at the top
    level, because the transaction model does not predict which of its groups were read.
-   The unit benches of the job queue, ingest and packer tie the abort inputs off, so the
+   The ingest and packer benches tie the abort inputs off. The job queue bench drives an
+   input cut, status in flight and a last status beat that has left the core, but the other
    abort paths are checked only by the top-level cases and the bound checkers.
 3. Of the units, only `pmd_select` has been laid out (see the results). `make pnr` of
    `pmd_lmmse_llr_tb` reached detailed routing and was killed when the machine ran out of
