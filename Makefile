@@ -10,7 +10,12 @@ BUILD_DIR := build
 SHIPPED_LISTS := rtl/pmd_hs.f rtl/pmd_cpe.f
 LINT_WAIVERS := rtl/lint_waivers.vlt
 FORMAT_FLAGS := --column_limit=100 --indentation_spaces=2
-FORMAT_FILES = $(sort $(wildcard rtl/*.sv rtl/*.svh dv/sva/*.sv))
+FORMAT_FILES = $(sort $(wildcard rtl/*.sv rtl/*.svh dv/sva/*.sv dv/macros/*.sv))
+
+# Simulation models of the ASAP7 memory macros. Lint reads them as modules,
+# and elaboration as black boxes, as synthesis does from their Liberty views.
+MACRO_LIST := dv/macros/pmd_macros.f
+MACRO_MODELS = $(sort $(wildcard dv/macros/fakeram*.sv dv/macros/fakeregfile*.sv))
 
 # Packages first, then interfaces, then modules
 RTL_PACKAGES = $(sort $(wildcard rtl/*_pkg.sv))
@@ -75,8 +80,8 @@ lint:
 	    continue
 	  fi
 	  echo "lint: $$list, top $$top"
-	  run verilator --lint-only -Wall --top-module "$$top" $(LINT_WAIVERS) -f "$$list" || failed+=("verilator:$$list")
-	  run slang --quiet --top "$$top" -f "$$list" || failed+=("slang:$$list")
+	  run verilator --lint-only -Wall --top-module "$$top" $(LINT_WAIVERS) -f "$$list" -f $(MACRO_LIST) || failed+=("verilator:$$list")
+	  run slang --quiet --top "$$top" -f "$$list" -f $(MACRO_LIST) || failed+=("slang:$$list")
 	  linted=$$((linted + 1))
 	done
 	for list in $(SHIPPED_LISTS); do
@@ -89,8 +94,8 @@ lint:
 	  fi
 	  echo "lint: no list names a top, linting the rtl/ collection instead"
 	  echo "lint: MULTITOP and UNUSEDPARAM are off here because no top uses every module and package item"
-	  run verilator --lint-only -Wall -Wno-MULTITOP -Wno-UNUSEDPARAM $(LINT_WAIVERS) $(RTL_COLLECTION) || failed+=("verilator:collection")
-	  run slang --quiet $(RTL_COLLECTION) || failed+=("slang:collection")
+	  run verilator --lint-only -Wall -Wno-MULTITOP -Wno-UNUSEDPARAM $(LINT_WAIVERS) $(RTL_COLLECTION) -f $(MACRO_LIST) || failed+=("verilator:collection")
+	  run slang --quiet $(RTL_COLLECTION) -f $(MACRO_LIST) || failed+=("slang:collection")
 	fi
 	if (( $${#failed[@]} )); then
 	  echo "lint: FAIL in $${failed[*]}"
@@ -108,7 +113,7 @@ elab:
 	  top=$$(list_top "$$list")
 	  [[ -n "$$top" ]] || continue
 	  log=$(BUILD_DIR)/elab/$$top.log
-	  if run env ELAB_TOP="$$top" ELAB_LIST="$$list" ELAB_NETLIST=$(BUILD_DIR)/elab/$$top.rtlil yosys -q -l "$$log" -c syn/elab.tcl; then
+	  if run env ELAB_MACROS="$(MACRO_MODELS)" ELAB_TOP="$$top" ELAB_LIST="$$list" ELAB_NETLIST=$(BUILD_DIR)/elab/$$top.rtlil yosys -q -l "$$log" -c syn/elab.tcl; then
 	    echo "elab: $$top PASS"
 	  else
 	    failed+=("$$top")
@@ -124,7 +129,7 @@ elab:
 	  [[ -n "$(strip $(RTL_COLLECTION))" ]] || { echo "elab: FAIL, no RTL"; exit 1; }
 	  echo "elab: no list names a top, elaborating the rtl/ collection instead"
 	  log=$(BUILD_DIR)/elab/collection.log
-	  if run env ELAB_FILES="$(RTL_COLLECTION)" ELAB_NETLIST=$(BUILD_DIR)/elab/collection.rtlil yosys -q -l "$$log" -c syn/elab.tcl; then
+	  if run env ELAB_MACROS="$(MACRO_MODELS)" ELAB_FILES="$(RTL_COLLECTION)" ELAB_NETLIST=$(BUILD_DIR)/elab/collection.rtlil yosys -q -l "$$log" -c syn/elab.tcl; then
 	    echo "elab: collection PASS"
 	  else
 	    failed+=("collection")

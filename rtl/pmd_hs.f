@@ -18,6 +18,7 @@ rtl/pmd_status_if.sv
 rtl/pmd_table_if.sv
 rtl/pmd_vec_if.sv
 rtl/pmd_kbest_list_if.sv
+rtl/pmd_ram_1r1w_tile.sv
 rtl/pmd_ram_1r1w.sv
 rtl/pmd_clock_gate.sv
 rtl/pmd_recip.sv

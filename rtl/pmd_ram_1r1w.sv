@@ -14,19 +14,116 @@ module pmd_ram_1r1w #(
     output logic [        WIDTH-1:0] read_data
 );
 
-  logic [WIDTH-1:0] memory[DEPTH];
+  // Arrays above this size go to the fakeregfile macros
+  localparam int unsigned FLOP_MAX_BITS = 4096;
+  localparam int unsigned MACROS = 3;
+  localparam int unsigned MACRO_WORDS[MACROS] = '{32, 64, 128};
+  localparam int unsigned MACRO_BITS[MACROS] = '{46, 64, 64};
 
-  // Write port
-  always_ff @(posedge clk) begin
-    if (write_enable) begin
-      memory[write_address] <= write_data;
+  // Pick the macro that leaves the fewest bits unused, then the fewest tiles
+  function automatic int unsigned pick_macro();
+    longint unsigned best_waste;
+    int unsigned best_tiles;
+    int unsigned best;
+    best_waste = '1;
+    best_tiles = '1;
+    best = 0;
+    for (int unsigned macro = 0; macro < MACROS; macro++) begin
+      int unsigned rows;
+      int unsigned columns;
+      longint unsigned waste;
+      rows = (DEPTH + MACRO_WORDS[macro] - 1) / MACRO_WORDS[macro];
+      columns = (WIDTH + MACRO_BITS[macro] - 1) / MACRO_BITS[macro];
+      waste = longint'(rows) * columns * MACRO_WORDS[macro] * MACRO_BITS[macro]
+          - longint'(DEPTH) * WIDTH;
+      if (waste < best_waste || (waste == best_waste && rows * columns < best_tiles)) begin
+        best_waste = waste;
+        best_tiles = rows * columns;
+        best = macro;
+      end
     end
-  end
+    return best;
+  endfunction
 
-  // Read port, holds when idle
-  always_ff @(posedge clk) begin
-    if (read_enable) begin
-      read_data <= memory[read_address];
+  localparam bit USE_MACRO = DEPTH * WIDTH > FLOP_MAX_BITS;
+
+  if (!USE_MACRO) begin : g_flops
+    logic [WIDTH-1:0] memory[DEPTH];
+
+    // Write port
+    always_ff @(posedge clk) begin
+      if (write_enable) begin
+        memory[write_address] <= write_data;
+      end
+    end
+
+    // Read port, holds when idle
+    always_ff @(posedge clk) begin
+      if (read_enable) begin
+        read_data <= memory[read_address];
+      end
+    end
+  end else begin : g_macro
+    localparam int unsigned MACRO = pick_macro();
+    localparam int unsigned WORDS = MACRO_WORDS[MACRO];
+    localparam int unsigned BITS = MACRO_BITS[MACRO];
+    localparam int unsigned WORD_ADDRESS_W = $clog2(WORDS);
+    localparam int unsigned ROWS = (DEPTH + WORDS - 1) / WORDS;
+    localparam int unsigned COLUMNS = (WIDTH + BITS - 1) / BITS;
+    localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+
+    logic [  COLUMNS*BITS-1:0] padded_write;
+    logic [WORD_ADDRESS_W-1:0] write_word;
+    logic [WORD_ADDRESS_W-1:0] read_word;
+    logic [         ROW_W-1:0] write_row;
+    logic [         ROW_W-1:0] read_row;
+    logic [         ROW_W-1:0] held_row;
+    logic [  COLUMNS*BITS-1:0] row_data     [ROWS];
+
+    // Split addresses into tile row and word
+    always_comb begin
+      padded_write = (COLUMNS * BITS)'(write_data);
+      write_word   = WORD_ADDRESS_W'(write_address);
+      read_word    = WORD_ADDRESS_W'(read_address);
+      write_row    = ROW_W'(32'(write_address) >> WORD_ADDRESS_W);
+      read_row     = ROW_W'(32'(read_address) >> WORD_ADDRESS_W);
+    end
+
+    for (genvar row = 0; row < ROWS; row++) begin : g_row
+      for (genvar column = 0; column < COLUMNS; column++) begin : g_column
+        pmd_ram_1r1w_tile #(
+            .WORDS(WORDS),
+            .BITS (BITS)
+        ) u_tile (
+            .clk          (clk),
+            .write_enable (write_enable && 32'(write_row) == row),
+            .write_address(write_word),
+            .write_data   (padded_write[column*BITS+:BITS]),
+            .read_enable  (read_enable && 32'(read_row) == row),
+            .read_address (read_word),
+            .read_data    (row_data[row][column*BITS+:BITS])
+        );
+      end
+    end
+
+    // Remember which row the last read came from
+    always_ff @(posedge clk) begin
+      if (read_enable) begin
+        held_row <= read_row;
+      end
+    end
+
+    assign read_data = row_data[held_row][WIDTH-1:0];
+
+    if (COLUMNS * BITS > WIDTH) begin : g_padding
+      logic unused_padding;
+
+      always_comb begin
+        unused_padding = 1'b0;
+        for (int row = 0; row < ROWS; row++) begin
+          unused_padding ^= ^row_data[row][COLUMNS*BITS-1:WIDTH];
+        end
+      end
     end
   end
 

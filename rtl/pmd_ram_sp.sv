@@ -13,15 +13,139 @@ module pmd_ram_sp #(
     output logic [        WIDTH-1:0] read_data
 );
 
-  logic [WIDTH-1:0] memory[DEPTH];
+  // Arrays above this size go to the one-port fakeram macros
+  localparam int unsigned FLOP_MAX_BITS = 4096;
+  localparam int unsigned MACROS = 15;
+  localparam int unsigned MACRO_WORDS[MACROS] = '{
+      64,
+      64,
+      64,
+      64,
+      128,
+      256,
+      256,
+      256,
+      2048,
+      32,
+      64,
+      64,
+      256,
+      256,
+      512
+  };
+  localparam int unsigned MACRO_BITS[MACROS] = '{
+      21,
+      25,
+      28,
+      256,
+      64,
+      32,
+      34,
+      256,
+      39,
+      46,
+      20,
+      22,
+      64,
+      128,
+      8
+  };
 
-  // Read old word on a write, hold when idle
-  always_ff @(posedge clk) begin
-    if (enable) begin
-      if (write_enable) begin
-        memory[address] <= write_data;
+  // Pick the macro that leaves the fewest bits unused, then the fewest tiles
+  function automatic int unsigned pick_macro();
+    longint unsigned best_waste;
+    int unsigned best_tiles;
+    int unsigned best;
+    best_waste = '1;
+    best_tiles = '1;
+    best = 0;
+    for (int unsigned macro = 0; macro < MACROS; macro++) begin
+      int unsigned rows;
+      int unsigned columns;
+      longint unsigned waste;
+      rows = (DEPTH + MACRO_WORDS[macro] - 1) / MACRO_WORDS[macro];
+      columns = (WIDTH + MACRO_BITS[macro] - 1) / MACRO_BITS[macro];
+      waste = longint'(rows) * columns * MACRO_WORDS[macro] * MACRO_BITS[macro]
+          - longint'(DEPTH) * WIDTH;
+      if (waste < best_waste || (waste == best_waste && rows * columns < best_tiles)) begin
+        best_waste = waste;
+        best_tiles = rows * columns;
+        best = macro;
       end
-      read_data <= memory[address];
+    end
+    return best;
+  endfunction
+
+  localparam bit USE_MACRO = DEPTH * WIDTH > FLOP_MAX_BITS;
+
+  if (!USE_MACRO) begin : g_flops
+    logic [WIDTH-1:0] memory[DEPTH];
+
+    // Read old word on a write, hold when idle
+    always_ff @(posedge clk) begin
+      if (enable) begin
+        if (write_enable) begin
+          memory[address] <= write_data;
+        end
+        read_data <= memory[address];
+      end
+    end
+  end else begin : g_macro
+    localparam int unsigned MACRO = pick_macro();
+    localparam int unsigned WORDS = MACRO_WORDS[MACRO];
+    localparam int unsigned BITS = MACRO_BITS[MACRO];
+    localparam int unsigned WORD_ADDRESS_W = $clog2(WORDS);
+    localparam int unsigned ROWS = (DEPTH + WORDS - 1) / WORDS;
+    localparam int unsigned COLUMNS = (WIDTH + BITS - 1) / BITS;
+    localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+
+    logic [  COLUMNS*BITS-1:0] padded_write;
+    logic [WORD_ADDRESS_W-1:0] word;
+    logic [         ROW_W-1:0] row_select;
+    logic [         ROW_W-1:0] held_row;
+    logic [  COLUMNS*BITS-1:0] row_data     [ROWS];
+
+    // Split the address into tile row and word
+    always_comb begin
+      padded_write = (COLUMNS * BITS)'(write_data);
+      word         = WORD_ADDRESS_W'(address);
+      row_select   = ROW_W'(32'(address) >> WORD_ADDRESS_W);
+    end
+
+    for (genvar row = 0; row < ROWS; row++) begin : g_row
+      for (genvar column = 0; column < COLUMNS; column++) begin : g_column
+        pmd_ram_sp_tile #(
+            .WORDS(WORDS),
+            .BITS (BITS)
+        ) u_tile (
+            .clk         (clk),
+            .enable      (enable && 32'(row_select) == row),
+            .write_enable(write_enable),
+            .address     (word),
+            .write_data  (padded_write[column*BITS+:BITS]),
+            .read_data   (row_data[row][column*BITS+:BITS])
+        );
+      end
+    end
+
+    // Remember which row the last access went to
+    always_ff @(posedge clk) begin
+      if (enable) begin
+        held_row <= row_select;
+      end
+    end
+
+    assign read_data = row_data[held_row][WIDTH-1:0];
+
+    if (COLUMNS * BITS > WIDTH) begin : g_padding
+      logic unused_padding;
+
+      always_comb begin
+        unused_padding = 1'b0;
+        for (int row = 0; row < ROWS; row++) begin
+          unused_padding ^= ^row_data[row][COLUMNS*BITS-1:WIDTH];
+        end
+      end
     end
   end
 

@@ -16,11 +16,18 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=
 
+# Memory macros that pmd_ram_sp and pmd_ram_1r1w can choose
+PMD_MACROS = \
+	fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_64x256 fakeram7_128x64 \
+	fakeram7_256x32 fakeram7_256x34 fakeram7_256x256 fakeram7_2048x39 \
+	fakeram_32x46 fakeram_64x20 fakeram_64x22 fakeram_256x64 fakeram_256x128 fakeram_512x8 \
+	fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+
 # Corners, slow for synthesis and both for sign-off
 export CORNER = WC
 export CORNERS = WC BC
-export ADDITIONAL_LIBS ?=
-export ADDITIONAL_LEFS ?=
+export ADDITIONAL_LIBS ?= $(foreach macro,$(PMD_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export ADDITIONAL_LEFS ?= $(foreach macro,$(PMD_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 

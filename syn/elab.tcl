@@ -2,9 +2,16 @@
 #
 # ELAB_LIST and ELAB_TOP name a file list and its top, or ELAB_FILES holds the
 # sources when no list names a top yet. The flattened netlist is written to
-# ELAB_NETLIST.
+# ELAB_NETLIST. ELAB_MACROS names the memory macro models.
 
 yosys -import
+
+# Take the memory macros as black boxes from their models' ports
+set macros $::env(ELAB_MACROS)
+if { [llength $macros] == 0 } {
+  error "elab: no memory macro models"
+}
+yosys read_verilog -sv -lib {*}$macros
 
 # Read the simulation view, so the clock gate is its latch model
 if { [info exists ::env(ELAB_LIST)] } {

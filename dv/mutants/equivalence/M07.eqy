@@ -2,9 +2,11 @@
 
 # Submodule files are untouched by the mutant, so each stays a black box
 [gold]
+read_verilog -sv -lib gold/dv/macros/fake*.sv
 read_slang --keep-hierarchy --dir-prefix gold/ -f gold/rtl/pmd_hs.f --top pmd_qrd_step
 
 [gate]
+read_verilog -sv -lib gate/dv/macros/fake*.sv
 read_slang --keep-hierarchy --dir-prefix gate/ -f gate/rtl/pmd_hs.f --top pmd_qrd_step
 
 [script]

@@ -1,9 +1,11 @@
 # M14 is equivalent: pmd_mve's result tag differs only in cycles without out.valid
 
 [gold]
+read_verilog -sv -lib gold/dv/macros/fake*.sv
 read_slang --dir-prefix gold/ -f gold/rtl/pmd_hs.f gold/dv/tests/unit/pmd_mve_tb.sv --top pmd_mve_tb
 
 [gate]
+read_verilog -sv -lib gate/dv/macros/fake*.sv
 read_slang --dir-prefix gate/ -f gate/rtl/pmd_hs.f gate/dv/tests/unit/pmd_mve_tb.sv --top pmd_mve_tb
 
 # Show the tag only with out.valid, as both detectors sample it

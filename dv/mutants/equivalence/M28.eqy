@@ -1,9 +1,11 @@
 # M28 is equivalent: the extra pass of pmd_lmmse_llr's scale loop writes past s8_product and is dropped
 
 [gold]
+read_verilog -sv -lib gold/dv/macros/fake*.sv
 read_slang --allow-hierarchical-const --dir-prefix gold/ -f gold/rtl/pmd_hs.f gold/dv/tests/unit/pmd_lmmse_llr_tb.sv --top pmd_lmmse_llr_tb
 
 [gate]
+read_verilog -sv -lib gate/dv/macros/fake*.sv
 read_slang --allow-hierarchical-const --dir-prefix gate/ -f gate/rtl/pmd_hs.f gate/dv/tests/unit/pmd_lmmse_llr_tb.sv --top pmd_lmmse_llr_tb
 
 [script]

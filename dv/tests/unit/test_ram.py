@@ -12,8 +12,72 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 import pmd_sim
 
 CYCLES = 5000
-SINGLE_PORT_SHAPES = [(64, 32), (40, 7)]
-REGISTER_FILE_SHAPES = [(32, 16), (48, 72)]
+
+# Shapes up to 4,096 bits map to flops, larger ones to macros. The macro shapes
+# tile both depth and width: 96x72 takes 3x2 macros of 32x46, leaving 20 bits
+# of each word unused, 300x40 takes 5x2 fakeram 64x20 and 512x64 takes four
+# fakeregfile 128x64 in depth.
+SINGLE_PORT_SHAPES = [(64, 32), (40, 7), (96, 72), (300, 40)]
+REGISTER_FILE_SHAPES = [(32, 16), (48, 72), (96, 72), (512, 64)]
+FLOP_MAX_BITS = 4096
+RAM_SOURCES = ["dv/sva/pmd_ram_checker.sv", "dv/macros/pmd_macros.f"]
+
+ONE_PORT_MACROS = [
+    ("fakeram7", 64, 21),
+    ("fakeram7", 64, 25),
+    ("fakeram7", 64, 28),
+    ("fakeram7", 64, 256),
+    ("fakeram7", 128, 64),
+    ("fakeram7", 256, 32),
+    ("fakeram7", 256, 34),
+    ("fakeram7", 256, 256),
+    ("fakeram7", 2048, 39),
+    ("fakeram", 32, 46),
+    ("fakeram", 64, 20),
+    ("fakeram", 64, 22),
+    ("fakeram", 256, 64),
+    ("fakeram", 256, 128),
+    ("fakeram", 512, 8),
+]
+REGISTER_FILE_MACROS = [("fakeregfile", 32, 46), ("fakeregfile", 64, 64), ("fakeregfile", 128, 64)]
+
+
+def expected_tiling(macros, depth, width):
+    """Return (block name, rows, columns) of the macro that wastes the fewest bits."""
+    best = None
+    for family, words, bits in macros:
+        rows = -(-depth // words)
+        columns = -(-width // bits)
+        key = (rows * columns * words * bits - depth * width, rows * columns)
+        if best is None or key < best[0]:
+            best = (key, family, words, bits, rows, columns)
+    _, family, words, bits, rows, columns = best
+    block = f"g_{family}_{words}x{bits}" if family != "fakeregfile" else f"g_{words}x{bits}"
+    return block, rows, columns
+
+
+def _tiling_env(macros, depth, width):
+    if depth * width <= FLOP_MAX_BITS:
+        return {"RAM_MAPPING": "flops"}
+    block, rows, columns = expected_tiling(macros, depth, width)
+    return {"RAM_MAPPING": "macro", "RAM_TILE": f"{block} {rows} {columns}"}
+
+
+def _check_mapping(dut):
+    # The wrapper must have taken the expected mapping and tile grid
+    if os.environ["RAM_MAPPING"] == "flops":
+        assert hasattr(dut, "g_flops") and not hasattr(dut, "g_macro")
+        dut._log.info("mapped to flops")
+        return
+    block, rows, columns = os.environ["RAM_TILE"].split()
+    rows, columns = int(rows), int(columns)
+    assert hasattr(dut, "g_macro") and not hasattr(dut, "g_flops")
+    assert len(dut.g_macro.g_row) == rows
+    for row in range(rows):
+        assert len(dut.g_macro.g_row[row].g_column) == columns
+        for column in range(columns):
+            assert hasattr(dut.g_macro.g_row[row].g_column[column].u_tile, block)
+    dut._log.info("mapped to %d x %d tiles of %s", rows, columns, block[2:])
 
 
 def _address(rng, depth, hot):
@@ -29,6 +93,7 @@ def _shape(dut):
 async def single_port_random_traffic(dut):
     rng = random.Random(cocotb.RANDOM_SEED)
     depth, width = _shape(dut)
+    _check_mapping(dut)
     hot = [rng.randrange(depth) for _ in range(4)]
     model = {}
     expected = None
@@ -77,6 +142,7 @@ async def single_port_random_traffic(dut):
 async def register_file_random_traffic(dut):
     rng = random.Random(cocotb.RANDOM_SEED)
     depth, width = _shape(dut)
+    _check_mapping(dut)
     hot = [rng.randrange(depth) for _ in range(4)]
     model = {}
     expected = None
@@ -152,7 +218,7 @@ async def checker_flags_corrupt_read_data(dut):
 
     # Corrupt the stored word behind the port, then read it again
     await FallingEdge(dut.clk)
-    dut.memory[3].value = Deposit(0x2A)
+    dut.g_flops.memory[3].value = Deposit(0x2A)
     dut.enable.value = 1
     dut.write_enable.value = 0
     dut.address.value = 3
@@ -184,11 +250,8 @@ def test_ram_checker_fires(testcase, message, capfd):
     with pytest.raises(AssertionError, match=testcase):
         pmd_sim.run(
             toplevel="pmd_ram_sp",
-            sources=[
-                "rtl/pmd_ram_sp.sv",
-                "dv/sva/pmd_ram_checker.sv",
-                "dv/sva/pmd_ram_sp_bind.sv",
-            ],
+            sources=["rtl/pmd_ram_sp.sv", "rtl/pmd_ram_sp_tile.sv", "dv/sva/pmd_ram_sp_bind.sv"]
+            + RAM_SOURCES,
             parameters={"DEPTH": depth, "WIDTH": width},
             build_name=f"ram_sp_{depth}x{width}",
             test_module="test_ram",
@@ -198,31 +261,35 @@ def test_ram_checker_fires(testcase, message, capfd):
     assert f"Assertion failed in pmd_ram_sp.u_ram_checker.{message}" in capfd.readouterr().out
 
 
+def _mapping(depth, width):
+    return "macro" if depth * width > FLOP_MAX_BITS else "flops"
+
+
 @pytest.mark.parametrize("depth,width", SINGLE_PORT_SHAPES)
 def test_ram_sp(depth, width):
+    print(f"test_ram_sp: {depth}x{width} on {_mapping(depth, width)}", flush=True)
     pmd_sim.run(
         toplevel="pmd_ram_sp",
-        sources=["rtl/pmd_ram_sp.sv", "dv/sva/pmd_ram_checker.sv", "dv/sva/pmd_ram_sp_bind.sv"],
+        sources=["rtl/pmd_ram_sp.sv", "rtl/pmd_ram_sp_tile.sv", "dv/sva/pmd_ram_sp_bind.sv"]
+        + RAM_SOURCES,
         parameters={"DEPTH": depth, "WIDTH": width},
         build_name=f"ram_sp_{depth}x{width}",
         test_module="test_ram",
         testcase="single_port_random_traffic",
-        extra_env={"RAM_DEPTH": str(depth)},
+        extra_env={"RAM_DEPTH": str(depth), **_tiling_env(ONE_PORT_MACROS, depth, width)},
     )
 
 
 @pytest.mark.parametrize("depth,width", REGISTER_FILE_SHAPES)
 def test_ram_1r1w(depth, width):
+    print(f"test_ram_1r1w: {depth}x{width} on {_mapping(depth, width)}", flush=True)
     pmd_sim.run(
         toplevel="pmd_ram_1r1w",
-        sources=[
-            "rtl/pmd_ram_1r1w.sv",
-            "dv/sva/pmd_ram_checker.sv",
-            "dv/sva/pmd_ram_1r1w_bind.sv",
-        ],
+        sources=["rtl/pmd_ram_1r1w.sv", "rtl/pmd_ram_1r1w_tile.sv", "dv/sva/pmd_ram_1r1w_bind.sv"]
+        + RAM_SOURCES,
         parameters={"DEPTH": depth, "WIDTH": width},
         build_name=f"ram_1r1w_{depth}x{width}",
         test_module="test_ram",
         testcase="register_file_random_traffic",
-        extra_env={"RAM_DEPTH": str(depth)},
+        extra_env={"RAM_DEPTH": str(depth), **_tiling_env(REGISTER_FILE_MACROS, depth, width)},
     )
