@@ -42,72 +42,84 @@ module pmd_lmmse_llr
   localparam logic [DIST_W-1:0] DIST_NONE = '1;
 
   typedef struct packed {
-    logic               last;
-    logic [LAYER_W-1:0] layer;
-    re_tag_t            tag;
+    logic                            last;
+    logic [LAYER_W-1:0]              layer;
+    re_tag_t                         tag;
+    logic [RECIP_Z_W-1:0]            scale;
+    logic signed [SCALE_SHIFT_W-1:0] shift;
+    logic [PAM_MAX-1:0][3:0]         axis_label;
+    logic [Q_MAX-1:0][3:0]           bit_map;
   } slot_t;
 
-  // Group parameters by context
-  mod_e                                 ctx_modulation[          CTX];
-  logic        [              3:0]      ctx_layers    [          CTX];
-  logic        [       BETA_W-1:0]      ctx_beta      [          CTX] [       NT_MAX];
-  logic        [    RECIP_Z_W-1:0]      ctx_scale     [          CTX] [       NT_MAX];
-  logic signed [SCALE_SHIFT_W-1:0]      ctx_shift     [          CTX] [       NT_MAX];
-  logic        [      PAM_MAX-1:0][3:0] ctx_axis_label[          CTX];
-  logic        [        Q_MAX-1:0][3:0] ctx_bit_map   [          CTX];
+  // Everything a broadcast leaves for one context, in one store word
+  typedef struct packed {
+    logic [Q_MAX-1:0][3:0]                bit_map;
+    logic [PAM_MAX-1:0][3:0]              axis_label;
+    logic [NT_MAX-1:0][SCALE_SHIFT_W-1:0] shift;
+    logic [NT_MAX-1:0][RECIP_Z_W-1:0]     scale;
+    logic [NT_MAX-1:0][BETA_W-1:0]        beta;
+  } group_word_t;
+
+  // Group information by context
+  mod_e                            ctx_modulation[          CTX];
+  logic        [              3:0] ctx_layers    [          CTX];
+
+  // Group parameter store
+  group_word_t                     store_write;
+  group_word_t                     store_read;
 
   // Input hold and layer issue
-  logic                                 accept;
-  logic                                 issue_busy;
-  logic        [      LAYER_W-1:0]      issue_layer;
-  re_tag_t                              hold_tag;
-  logic signed [          X_W-1:0]      hold_x        [         AXES] [       NT_MAX];
-  logic        [       BETA_W-1:0]      issue_beta;
-  logic        [   MULTIPLE_W-1:0]      issue_multiple[ODD_MULTIPLES];
-  slot_t                                issue_slot;
+  logic                            accept;
+  logic                            issue_busy;
+  logic        [      LAYER_W-1:0] issue_layer;
+  re_tag_t                         hold_tag;
+  logic signed [          X_W-1:0] hold_x        [         AXES] [       NT_MAX];
+  logic        [       BETA_W-1:0] issue_beta;
+  logic        [   MULTIPLE_W-1:0] issue_multiple[ODD_MULTIPLES];
+  slot_t                           issue_slot;
 
   // Stage valids and slots
-  logic        [       STAGES-1:0]      stage_valid;
-  slot_t                                stage_slot    [     1:STAGES];
+  logic        [       STAGES-1:0] stage_valid;
+  slot_t                           stage_slot    [     1:STAGES];
 
   // Stage results and the logic in front of each stage register
-  logic signed [          X_W-1:0]      s1_x          [         AXES];
-  logic        [   MULTIPLE_W-1:0]      s1_multiple   [ODD_MULTIPLES];
-  logic signed [     SCALED_W-1:0]      level_above   [ODD_MULTIPLES];
-  logic signed [     SCALED_W-1:0]      level_below   [ODD_MULTIPLES];
-  logic signed [      LEVEL_W-1:0]      level         [      PAM_MAX];
-  logic        [      PAM_MAX-1:0]      level_in_use;
-  logic signed [          X_W-1:0]      s2_x          [         AXES];
-  logic signed [      LEVEL_W-1:0]      s2_level      [      PAM_MAX];
-  logic        [      PAM_MAX-1:0]      s2_in_use;
-  logic        [       DIST_W-1:0]      distance      [         AXES] [      PAM_MAX];
-  logic        [      PAM_MAX-1:0]      member        [AXIS_BITS_MAX] [            2];
-  logic        [       DIST_W-1:0]      s3_dist       [         AXES] [      PAM_MAX];
-  logic        [      PAM_MAX-1:0]      s3_member     [AXIS_BITS_MAX] [            2];
-  logic        [       DIST_W-1:0]      pair          [         AXES] [AXIS_BITS_MAX] [2] [2];
-  logic        [       DIST_W-1:0]      s4_pair       [         AXES] [AXIS_BITS_MAX] [2] [2];
-  logic        [       DIST_W-1:0]      nearest       [         AXES] [AXIS_BITS_MAX] [2];
-  logic signed [       DIFF_W-1:0]      s5_diff       [         AXES] [AXIS_BITS_MAX];
-  logic        [        SUM_W-1:0]      s5_sum        [         AXES] [AXIS_BITS_MAX];
-  logic signed [          D_W-1:0]      s6_d          [         AXES] [AXIS_BITS_MAX];
-  logic signed [         DR_W-1:0]      s7_dr         [         AXES] [AXIS_BITS_MAX];
-  logic        [    RECIP_Z_W-1:0]      s7_scale;
-  logic signed [    PRODUCT_W-1:0]      s8_product    [         AXES] [AXIS_BITS_MAX];
-  logic signed [SCALE_SHIFT_W-1:0]      s8_shift;
-  logic                                 shift_left;
-  logic        [     AMOUNT_W-1:0]      shift_amount;
-  logic signed [    ROUNDED_W-1:0]      shift_half;
-  logic signed [    ROUNDED_W-1:0]      s9_rounded    [         AXES] [AXIS_BITS_MAX];
-  logic                                 s9_left;
-  logic        [     AMOUNT_W-1:0]      s9_amount;
-  logic signed [         LI_W-1:0]      saturated     [         AXES] [AXIS_BITS_MAX];
-  logic signed [         LI_W-1:0]      s10_llr       [         AXES] [AXIS_BITS_MAX];
-  logic signed [         LI_W-1:0]      symbol_llr    [        Q_MAX];
+  logic signed [          X_W-1:0] s1_x          [         AXES];
+  logic        [   MULTIPLE_W-1:0] s1_multiple   [ODD_MULTIPLES];
+  logic signed [     SCALED_W-1:0] level_above   [ODD_MULTIPLES];
+  logic signed [     SCALED_W-1:0] level_below   [ODD_MULTIPLES];
+  logic signed [      LEVEL_W-1:0] level         [      PAM_MAX];
+  logic        [      PAM_MAX-1:0] level_in_use;
+  logic signed [          X_W-1:0] s2_x          [         AXES];
+  logic signed [      LEVEL_W-1:0] s2_level      [      PAM_MAX];
+  logic        [      PAM_MAX-1:0] s2_in_use;
+  logic        [       DIST_W-1:0] distance      [         AXES] [      PAM_MAX];
+  logic        [      PAM_MAX-1:0] member        [AXIS_BITS_MAX] [            2];
+  logic        [       DIST_W-1:0] s3_dist       [         AXES] [      PAM_MAX];
+  logic        [      PAM_MAX-1:0] s3_member     [AXIS_BITS_MAX] [            2];
+  logic        [       DIST_W-1:0] pair          [         AXES] [AXIS_BITS_MAX] [2] [2];
+  logic        [       DIST_W-1:0] s4_pair       [         AXES] [AXIS_BITS_MAX] [2] [2];
+  logic        [       DIST_W-1:0] nearest       [         AXES] [AXIS_BITS_MAX] [2];
+  logic signed [       DIFF_W-1:0] s5_diff       [         AXES] [AXIS_BITS_MAX];
+  logic        [        SUM_W-1:0] s5_sum        [         AXES] [AXIS_BITS_MAX];
+  logic signed [          D_W-1:0] s6_d          [         AXES] [AXIS_BITS_MAX];
+  logic signed [         DR_W-1:0] s7_dr         [         AXES] [AXIS_BITS_MAX];
+  logic        [    RECIP_Z_W-1:0] s7_scale;
+  logic signed [    PRODUCT_W-1:0] s8_product    [         AXES] [AXIS_BITS_MAX];
+  logic signed [SCALE_SHIFT_W-1:0] s8_shift;
+  logic                            shift_left;
+  logic        [     AMOUNT_W-1:0] shift_amount;
+  logic signed [    ROUNDED_W-1:0] shift_half;
+  logic signed [    ROUNDED_W-1:0] s9_rounded    [         AXES] [AXIS_BITS_MAX];
+  logic                            s9_left;
+  logic        [     AMOUNT_W-1:0] s9_amount;
+  logic signed [         LI_W-1:0] saturated     [         AXES] [AXIS_BITS_MAX];
+  logic signed [         LI_W-1:0] s10_llr       [         AXES] [AXIS_BITS_MAX];
+  logic signed [         LI_W-1:0] symbol_llr    [        Q_MAX];
 
   // Output collector
-  logic                                 out_valid;
-  re_tag_t                              out_tag;
-  logic signed [         LI_W-1:0]      out_llr       [       NT_MAX] [        Q_MAX];
+  logic                            out_valid;
+  re_tag_t                         out_tag;
+  logic signed [         LI_W-1:0] out_llr       [       NT_MAX] [        Q_MAX];
 
   // Copy group information at allocation
   always_ff @(posedge clk) begin
@@ -117,16 +129,31 @@ module pmd_lmmse_llr
     end
   end
 
-  // Copy group parameters when the context is ready
-  always_ff @(posedge clk) begin
-    if (param.valid) begin
-      ctx_beta[param.ctx]       <= param.beta;
-      ctx_scale[param.ctx]      <= param.scale;
-      ctx_shift[param.ctx]      <= param.scale_shift;
-      ctx_axis_label[param.ctx] <= param.axis_label;
-      ctx_bit_map[param.ctx]    <= param.bit_map;
+  // Store group parameters when the context is ready
+  always_comb begin
+    store_write.bit_map    = param.bit_map;
+    store_write.axis_label = param.axis_label;
+    for (int layer = 0; layer < NT_MAX; layer++) begin
+      store_write.shift[layer] = param.scale_shift[layer];
+      store_write.scale[layer] = param.scale[layer];
+      store_write.beta[layer]  = param.beta[layer];
     end
   end
+
+  // Read the RE's group word as it is accepted. The word holds until the
+  // next accept, which comes after the last layer has been issued.
+  pmd_ram_1r1w #(
+      .DEPTH(CTX),
+      .WIDTH($bits(group_word_t))
+  ) u_group_store (
+      .clk          (clk),
+      .write_enable (param.valid),
+      .write_address(param.ctx),
+      .write_data   (store_write),
+      .read_enable  (accept),
+      .read_address (in.tag.ctx),
+      .read_data    (store_read)
+  );
 
   // Take LMMSE REs only
   assign accept = in.valid && !in.tag.kbest;
@@ -155,12 +182,16 @@ module pmd_lmmse_llr
     end
   end
 
-  assign issue_slot.last  = 32'(issue_layer) == NT_MAX - 1;
-  assign issue_slot.layer = issue_layer;
-  assign issue_slot.tag   = hold_tag;
+  assign issue_slot.last       = 32'(issue_layer) == NT_MAX - 1;
+  assign issue_slot.layer      = issue_layer;
+  assign issue_slot.tag        = hold_tag;
+  assign issue_slot.scale      = store_read.scale[issue_layer];
+  assign issue_slot.shift      = store_read.shift[issue_layer];
+  assign issue_slot.axis_label = store_read.axis_label;
+  assign issue_slot.bit_map    = store_read.bit_map;
 
   // Form the odd multiples of beta
-  assign issue_beta       = ctx_beta[hold_tag.ctx][issue_layer];
+  assign issue_beta            = store_read.beta[issue_layer];
 
   always_comb begin
     for (int k = 0; k < ODD_MULTIPLES; k++) begin
@@ -230,7 +261,7 @@ module pmd_lmmse_llr
       end
     end
     for (int m = 0; m < PAM_MAX; m++) begin
-      label = ctx_axis_label[stage_slot[2].tag.ctx][m];
+      label = stage_slot[2].axis_label[m];
       for (int t = 0; t < AXIS_BITS_MAX; t++) begin
         member[t][0][m] = s2_in_use[m] && !label[t];
         member[t][1][m] = s2_in_use[m] && label[t];
@@ -310,7 +341,7 @@ module pmd_lmmse_llr
         s7_dr[axis][t] <= DR_W'((s6_d[axis][t] + D_W'(1 << (D_FRAC - 1))) >>> D_FRAC);
       end
     end
-    s7_scale <= ctx_scale[stage_slot[6].tag.ctx][stage_slot[6].layer];
+    s7_scale <= stage_slot[6].scale;
   end
 
   // Apply the layer scale
@@ -320,7 +351,7 @@ module pmd_lmmse_llr
         s8_product[axis][t] <= PRODUCT_W'(s7_dr[axis][t]) * PRODUCT_W'($signed({1'b0, s7_scale}));
       end
     end
-    s8_shift <= ctx_shift[stage_slot[7].tag.ctx][stage_slot[7].layer];
+    s8_shift <= stage_slot[7].shift;
   end
 
   // Add the rounding bit of a right shift. Shift amounts are clamped
@@ -381,7 +412,7 @@ module pmd_lmmse_llr
     layers = ctx_layers[stage_slot[STAGES].tag.ctx];
     bits   = bits_per_symbol(ctx_modulation[stage_slot[STAGES].tag.ctx]);
     for (int b = 0; b < Q_MAX; b++) begin
-      entry = ctx_bit_map[stage_slot[STAGES].tag.ctx][b][2:0];
+      entry = stage_slot[STAGES].bit_map[b][2:0];
       if (b >= bits || 4'(stage_slot[STAGES].layer) >= layers || entry[1:0] == 2'd3) begin
         symbol_llr[b] = '0;
       end else begin
