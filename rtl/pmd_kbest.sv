@@ -27,38 +27,38 @@ module pmd_kbest
   localparam int unsigned FLIGHT_W = 8;
 
   // Group settings per context
-  logic        [            3:0]              ctx_layers     [    CTX];
-  mod_e                                       ctx_modulation [    CTX];
-  logic        [        K_W-1:0]              ctx_k          [    CTX];
-  logic        [     NT_MAX-1:0]              ctx_zero_layer [    CTX];
-  logic        [     NT_MAX-1:0]              ctx_zero       [    CTX];
-  logic        [PED_SHIFT_W-1:0]              ctx_ped_shift  [    CTX];
-  logic signed [     KB_R_W-1:0]              ctx_r_re       [    CTX] [NT_MAX] [NT_MAX];
-  logic signed [     KB_R_W-1:0]              ctx_r_im       [    CTX] [NT_MAX] [NT_MAX];
-  logic        [ PIVOT_SQ_W-1:0]              ctx_pivot_sq   [    CTX] [NT_MAX];
+  logic    [            3:0]              ctx_layers     [    CTX];
+  mod_e                                   ctx_modulation [    CTX];
+  logic    [        K_W-1:0]              ctx_k          [    CTX];
+  logic    [     NT_MAX-1:0]              ctx_zero_layer [    CTX];
+  logic    [     NT_MAX-1:0]              ctx_zero       [    CTX];
+  logic    [PED_SHIFT_W-1:0]              ctx_ped_shift  [    CTX];
 
   // Links between levels, index DEPTH being the root and 0 the final list
-  logic                                       link_start     [DEPTH+1] [ LANES];
-  logic                                       link_last      [DEPTH+1] [ LANES];
-  logic                                       link_valid     [DEPTH+1] [ LANES];
-  logic        [      PED_W-1:0]              link_ped       [DEPTH+1] [ LANES];
-  logic        [      DEPTH-1:0][LEVEL_W-1:0] link_path      [DEPTH+1] [ LANES];
-  logic                                       link_hdr_valid [DEPTH+1];
-  re_tag_t                                    link_tag       [DEPTH+1];
-  logic        [   ENGINE_W-1:0]              link_engine    [DEPTH+1];
-  logic                                       link_slow      [DEPTH+1];
-  logic        [        K_W-1:0]              link_k         [DEPTH+1];
-  mod_e                                       link_modulation[DEPTH+1];
-  logic        [            3:0]              link_layers    [DEPTH+1];
-  logic        [     NT_MAX-1:0]              link_zero      [DEPTH+1];
-  logic        [PED_SHIFT_W-1:0]              link_ped_shift [DEPTH+1];
-  logic        [        K_W-1:0]              link_parents   [DEPTH+1];
-  logic        [      DEPTH-1:0][ KB_Z_W-1:0] link_z         [DEPTH+1];
+  logic                                   link_start     [DEPTH+1] [LANES];
+  logic                                   link_last      [DEPTH+1] [LANES];
+  logic                                   link_valid     [DEPTH+1] [LANES];
+  logic    [      PED_W-1:0]              link_ped       [DEPTH+1] [LANES];
+  logic    [      DEPTH-1:0][LEVEL_W-1:0] link_path      [DEPTH+1] [LANES];
+  logic                                   link_hdr_valid [DEPTH+1];
+  re_tag_t                                link_tag       [DEPTH+1];
+  logic    [   ENGINE_W-1:0]              link_engine    [DEPTH+1];
+  logic                                   link_slow      [DEPTH+1];
+  logic    [        K_W-1:0]              link_k         [DEPTH+1];
+  mod_e                                   link_modulation[DEPTH+1];
+  logic    [            3:0]              link_layers    [DEPTH+1];
+  logic    [     NT_MAX-1:0]              link_zero      [DEPTH+1];
+  logic    [PED_SHIFT_W-1:0]              link_ped_shift [DEPTH+1];
+  logic    [        K_W-1:0]              link_parents   [DEPTH+1];
+  logic    [      DEPTH-1:0][ KB_Z_W-1:0] link_z         [DEPTH+1];
+  logic    [ PIVOT_SQ_W-1:0]              param_pivot_sq [ NT_MAX];
+  logic                                   link_next_valid[DEPTH+1];
+  logic    [      CTX_W-1:0]              link_next_ctx  [DEPTH+1];
 
-  logic                                       accept;
-  logic        [   ENGINE_W-1:0]              engine_count;
-  logic        [   FLIGHT_W-1:0]              in_flight;
-  logic                                       final_slot;
+  logic                                   accept;
+  logic    [   ENGINE_W-1:0]              engine_count;
+  logic    [   FLIGHT_W-1:0]              in_flight;
+  logic                                   final_slot;
 
   // Keep each context's group settings
   always_ff @(posedge clk) begin
@@ -70,12 +70,16 @@ module pmd_kbest
     end
     if (param.valid) begin
       ctx_ped_shift[param.ctx] <= param.ped_shift;
-      ctx_r_re[param.ctx]      <= param.kb_r_re;
-      ctx_r_im[param.ctx]      <= param.kb_r_im;
       for (int j = 0; j < NT_MAX; j++) begin
-        ctx_zero[param.ctx][j]     <= ctx_zero_layer[param.ctx][param.perm[j]];
-        ctx_pivot_sq[param.ctx][j] <= PIVOT_SQ_W'(param.kb_r_re[j][j] * param.kb_r_re[j][j]);
+        ctx_zero[param.ctx][j] <= ctx_zero_layer[param.ctx][param.perm[j]];
       end
+    end
+  end
+
+  // Square the pivots of a broadcast for the row stores
+  always_comb begin
+    for (int j = 0; j < NT_MAX; j++) begin
+      param_pivot_sq[j] = PIVOT_SQ_W'(param.kb_r_re[j][j] * param.kb_r_re[j][j]);
     end
   end
 
@@ -83,6 +87,8 @@ module pmd_kbest
   // engine n mod ENGINES at every level, and the RE issue keeps the same count for its busy check.
   assign accept = in.valid && in.tag.kbest;
   assign next_engine = engine_count;
+  assign link_next_valid[DEPTH] = accept;
+  assign link_next_ctx[DEPTH] = in.tag.ctx;
 
   always_ff @(posedge clk) begin
     if (accept) begin
@@ -123,16 +129,53 @@ module pmd_kbest
   end
 
   for (genvar coord = 0; coord < DEPTH; coord++) begin : g_level
-    logic signed [    KB_R_W-1:0] row_re  [CTX] [NT_MAX];
-    logic signed [    KB_R_W-1:0] row_im  [CTX] [NT_MAX];
-    logic        [PIVOT_SQ_W-1:0] pivot_sq[CTX];
+    // Only the entries from the diagonal on are kept, because a level
+    // masks every entry left of its own coordinate.
+    localparam int unsigned LAYER = coord / 2;
+    localparam int unsigned ENTRIES = NT_MAX - LAYER;
+    localparam int unsigned ROW_WORD_W = 2 * ENTRIES * KB_R_W + PIVOT_SQ_W;
 
+    logic        [ROW_WORD_W-1:0] write_word;
+    logic        [ROW_WORD_W-1:0] read_word;
+    logic signed [    KB_R_W-1:0] row_re     [NT_MAX];
+    logic signed [    KB_R_W-1:0] row_im     [NT_MAX];
+    logic        [PIVOT_SQ_W-1:0] pivot_sq;
+
+    // Pack the row and its squared pivot
     always_comb begin
-      for (int ctx = 0; ctx < CTX; ctx++) begin
-        row_re[ctx]   = ctx_r_re[ctx][coord/2];
-        row_im[ctx]   = ctx_r_im[ctx][coord/2];
-        pivot_sq[ctx] = ctx_pivot_sq[ctx][coord/2];
+      write_word = '0;
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        write_word[(2*entry)*KB_R_W+:KB_R_W]   = param.kb_r_re[LAYER][LAYER+entry];
+        write_word[(2*entry+1)*KB_R_W+:KB_R_W] = param.kb_r_im[LAYER][LAYER+entry];
       end
+      write_word[ROW_WORD_W-1-:PIVOT_SQ_W] = param_pivot_sq[LAYER];
+    end
+
+    // Read the row while the header moves down from the level above
+    pmd_ram_1r1w #(
+        .DEPTH(CTX),
+        .WIDTH(ROW_WORD_W)
+    ) u_row_store (
+        .clk          (clk),
+        .write_enable (param.valid),
+        .write_address(param.ctx),
+        .write_data   (write_word),
+        .read_enable  (link_next_valid[coord+1]),
+        .read_address (link_next_ctx[coord+1]),
+        .read_data    (read_word)
+    );
+
+    // Unpack, with zeros left of the diagonal
+    always_comb begin
+      for (int k = 0; k < NT_MAX; k++) begin
+        row_re[k] = '0;
+        row_im[k] = '0;
+      end
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        row_re[LAYER+entry] = read_word[(2*entry)*KB_R_W+:KB_R_W];
+        row_im[LAYER+entry] = read_word[(2*entry+1)*KB_R_W+:KB_R_W];
+      end
+      pivot_sq = read_word[ROW_WORD_W-1-:PIVOT_SQ_W];
     end
 
     pmd_kbest_level #(
@@ -175,18 +218,22 @@ module pmd_kbest
         .out_zero      (link_zero[coord]),
         .out_ped_shift (link_ped_shift[coord]),
         .out_parents   (link_parents[coord]),
-        .out_z         (link_z[coord])
+        .out_z         (link_z[coord]),
+        .next_hdr_valid(link_next_valid[coord]),
+        .next_ctx      (link_next_ctx[coord])
     );
   end
 
   // Hand the final list over
-  assign out.start     = link_start[0];
-  assign out.last      = link_last[0];
-  assign out.valid     = link_valid[0];
-  assign out.ped       = link_ped[0];
-  assign out.path      = link_path[0];
-  assign out.hdr_valid = link_hdr_valid[0];
-  assign out.hdr_tag   = link_tag[0];
+  assign out.start          = link_start[0];
+  assign out.last           = link_last[0];
+  assign out.valid          = link_valid[0];
+  assign out.ped            = link_ped[0];
+  assign out.path           = link_path[0];
+  assign out.hdr_valid      = link_hdr_valid[0];
+  assign out.hdr_tag        = link_tag[0];
+  assign out.next_hdr_valid = link_next_valid[0];
+  assign out.next_ctx       = link_next_ctx[0];
 
   // Count REs from acceptance to their last final slot
   always_comb begin

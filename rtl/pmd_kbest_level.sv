@@ -34,10 +34,10 @@ module pmd_kbest_level
     input logic    [        K_W-1:0]             in_parents,
     input logic    [      DEPTH-1:0][KB_Z_W-1:0] in_z,
 
-    // Tree row of this level's layer, for every context
-    input logic signed [    KB_R_W-1:0] row_re  [CTX][NT_MAX],
-    input logic signed [    KB_R_W-1:0] row_im  [CTX][NT_MAX],
-    input logic        [PIVOT_SQ_W-1:0] pivot_sq[CTX],
+    // Tree row of this level's layer, read for the RE of in_tag
+    input logic signed [    KB_R_W-1:0] row_re  [NT_MAX],
+    input logic signed [    KB_R_W-1:0] row_im  [NT_MAX],
+    input logic        [PIVOT_SQ_W-1:0] pivot_sq,
 
     // Survivors
     output logic                          out_start[LANES],
@@ -56,7 +56,11 @@ module pmd_kbest_level
     output logic    [     NT_MAX-1:0]             out_zero,
     output logic    [PED_SHIFT_W-1:0]             out_ped_shift,
     output logic    [        K_W-1:0]             out_parents,
-    output logic    [      DEPTH-1:0][KB_Z_W-1:0] out_z
+    output logic    [      DEPTH-1:0][KB_Z_W-1:0] out_z,
+
+    // Context of the next header, one cycle ahead of out_hdr_valid
+    output logic             next_hdr_valid,
+    output logic [CTX_W-1:0] next_ctx
 );
 
   localparam int unsigned CHILD_W = $clog2(PAM_MAX + 1);
@@ -142,8 +146,8 @@ module pmd_kbest_level
     for (int d = 0; d < DEPTH; d++) begin
       logic signed [ROW_W-1:0] real_part;
       logic signed [ROW_W-1:0] imag_part;
-      real_part = ROW_W'(row_re[in_tag.ctx][d/2]);
-      imag_part = ROW_W'(row_im[in_tag.ctx][d/2]);
+      real_part = ROW_W'(row_re[d/2]);
+      imag_part = ROW_W'(row_im[d/2]);
       if (d <= COORD || 32'(d) >= 2 * 32'(in_layers)) begin
         row[d] = '0;
       end else if (COORD % 2 == 0) begin
@@ -152,7 +156,7 @@ module pmd_kbest_level
         row[d] = (d % 2 == 0) ? imag_part : real_part;
       end
     end
-    pivot = row_re[in_tag.ctx][COORD/2];
+    pivot = row_re[COORD/2];
   end
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
@@ -179,7 +183,7 @@ module pmd_kbest_level
         .re_z           (in_z[COORD]),
         .re_row         (row),
         .re_pivot       (pivot),
-        .re_pivot_sq    (pivot_sq[in_tag.ctx]),
+        .re_pivot_sq    (pivot_sq),
         .out_start      (exp_start[lane]),
         .out_valid      (exp_valid[lane]),
         .out_engine     (exp_engine[lane]),
@@ -275,6 +279,9 @@ module pmd_kbest_level
       queue_count <= queue_count + (HDR_W + 1)'(in_hdr_valid) - (HDR_W + 1)'(pop);
     end
   end
+
+  assign next_hdr_valid = pop;
+  assign next_ctx       = queue[read_index].tag.ctx;
 
   always_ff @(posedge clk) begin
     if (pop) begin

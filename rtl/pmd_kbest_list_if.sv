@@ -14,15 +14,19 @@ interface pmd_kbest_list_if #(
   localparam int unsigned LEVEL_W = $clog2(PAM_MAX);
 
   // One candidate slot per lane and cycle
-  logic                             start     [LANES];
-  logic                             last      [LANES];
-  logic                             valid     [LANES];
-  logic    [PED_W-1:0]              ped       [LANES];
-  logic    [DEPTH-1:0][LEVEL_W-1:0] path      [LANES];
+  logic                             start          [LANES];
+  logic                             last           [LANES];
+  logic                             valid          [LANES];
+  logic    [PED_W-1:0]              ped            [LANES];
+  logic    [DEPTH-1:0][LEVEL_W-1:0] path           [LANES];
 
   // RE header, in the cycle of its first slot
   logic                             hdr_valid;
   re_tag_t                          hdr_tag;
+
+  // Context of the next header, one cycle ahead of hdr_valid
+  logic                             next_hdr_valid;
+  logic    [CTX_W-1:0]              next_ctx;
 
   modport source(
       output start,
@@ -31,7 +35,9 @@ interface pmd_kbest_list_if #(
       output ped,
       output path,
       output hdr_valid,
-      output hdr_tag
+      output hdr_tag,
+      output next_hdr_valid,
+      output next_ctx
   );
 
   modport sink(
@@ -41,7 +47,9 @@ interface pmd_kbest_list_if #(
       input ped,
       input path,
       input hdr_valid,
-      input hdr_tag
+      input hdr_tag,
+      input next_hdr_valid,
+      input next_ctx
   );
 
 endinterface

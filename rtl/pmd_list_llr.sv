@@ -30,47 +30,51 @@ module pmd_list_llr
   localparam logic signed [LI_W-1:0] LLR_MAX = {1'b0, {(LI_W - 1) {1'b1}}};
   localparam logic signed [LI_W-1:0] LLR_MIN = {1'b1, {(LI_W - 1) {1'b0}}};
 
+  localparam int unsigned STORE_W = RECIP_Z_W + SCALE_SHIFT_W + 4 * PAM_MAX + 4 * Q_MAX;
+
   // Group settings per context
-  logic        [              3:0]              ctx_layers     [  CTX];
-  mod_e                                         ctx_modulation [  CTX];
-  logic        [    RECIP_Z_W-1:0]              ctx_scale      [  CTX];
-  logic signed [SCALE_SHIFT_W-1:0]              ctx_shift      [  CTX];
-  logic        [      PAM_MAX-1:0][        3:0] ctx_axis_label [  CTX];
-  logic        [        Q_MAX-1:0][        3:0] ctx_bit_map    [  CTX];
+  logic        [              3:0]              ctx_layers      [  CTX];
+  mod_e                                         ctx_modulation  [  CTX];
+  logic        [      STORE_W-1:0]              store_write;
+  logic        [      STORE_W-1:0]              store_read;
+  logic        [    RECIP_Z_W-1:0]              read_scale;
+  logic signed [SCALE_SHIFT_W-1:0]              read_shift;
+  logic        [      PAM_MAX-1:0][        3:0] read_axis_label;
+  logic        [        Q_MAX-1:0][        3:0] read_bit_map;
 
   // Lane settings and candidate stage
-  re_tag_t                                      lane_tag       [LANES];
-  logic        [              3:0]              lane_layers    [LANES];
-  logic        [              2:0]              lane_bits      [LANES];
-  logic        [    RECIP_Z_W-1:0]              lane_scale     [LANES];
-  logic signed [SCALE_SHIFT_W-1:0]              lane_shift     [LANES];
-  logic        [      PAM_MAX-1:0][        3:0] lane_axis_label[LANES];
-  logic        [        Q_MAX-1:0][        3:0] lane_bit_map   [LANES];
+  re_tag_t                                      lane_tag        [LANES];
+  logic        [              3:0]              lane_layers     [LANES];
+  logic        [              2:0]              lane_bits       [LANES];
+  logic        [    RECIP_Z_W-1:0]              lane_scale      [LANES];
+  logic signed [SCALE_SHIFT_W-1:0]              lane_shift      [LANES];
+  logic        [      PAM_MAX-1:0][        3:0] lane_axis_label [LANES];
+  logic        [        Q_MAX-1:0][        3:0] lane_bit_map    [LANES];
 
-  logic                                         slot_start     [LANES];
-  logic                                         slot_last      [LANES];
-  logic                                         slot_valid     [LANES];
-  logic        [        PED_W-1:0]              slot_ped       [LANES];
-  logic        [        DEPTH-1:0][LEVEL_W-1:0] slot_path      [LANES];
+  logic                                         slot_start      [LANES];
+  logic                                         slot_last       [LANES];
+  logic                                         slot_valid      [LANES];
+  logic        [        PED_W-1:0]              slot_ped        [LANES];
+  logic        [        DEPTH-1:0][LEVEL_W-1:0] slot_path       [LANES];
 
   // Running minima per lane
-  logic        [        PED_W-1:0]              best0          [LANES] [NT_MAX][Q_MAX];
-  logic        [        PED_W-1:0]              best1          [LANES] [NT_MAX][Q_MAX];
-  logic                                         seen0          [LANES] [NT_MAX][Q_MAX];
-  logic                                         seen1          [LANES] [NT_MAX][Q_MAX];
-  logic                                         bit_value      [LANES] [NT_MAX][Q_MAX];
-  logic        [        PED_W-1:0]              next0          [LANES] [NT_MAX][Q_MAX];
-  logic        [        PED_W-1:0]              next1          [LANES] [NT_MAX][Q_MAX];
-  logic                                         next_seen0     [LANES] [NT_MAX][Q_MAX];
-  logic                                         next_seen1     [LANES] [NT_MAX][Q_MAX];
+  logic        [        PED_W-1:0]              best0           [LANES] [NT_MAX][Q_MAX];
+  logic        [        PED_W-1:0]              best1           [LANES] [NT_MAX][Q_MAX];
+  logic                                         seen0           [LANES] [NT_MAX][Q_MAX];
+  logic                                         seen1           [LANES] [NT_MAX][Q_MAX];
+  logic                                         bit_value       [LANES] [NT_MAX][Q_MAX];
+  logic        [        PED_W-1:0]              next0           [LANES] [NT_MAX][Q_MAX];
+  logic        [        PED_W-1:0]              next1           [LANES] [NT_MAX][Q_MAX];
+  logic                                         next_seen0      [LANES] [NT_MAX][Q_MAX];
+  logic                                         next_seen1      [LANES] [NT_MAX][Q_MAX];
 
   // Final minima of one RE
   logic                                         final_valid;
-  logic        [        PED_W-1:0]              final0         [ LLRS];
-  logic        [        PED_W-1:0]              final1         [ LLRS];
-  logic                                         final_seen0    [ LLRS];
-  logic                                         final_seen1    [ LLRS];
-  logic                                         final_used     [ LLRS];
+  logic        [        PED_W-1:0]              final0          [ LLRS];
+  logic        [        PED_W-1:0]              final1          [ LLRS];
+  logic                                         final_seen0     [ LLRS];
+  logic                                         final_seen1     [ LLRS];
+  logic                                         final_used      [ LLRS];
   re_tag_t                                      final_tag;
   logic        [    RECIP_Z_W-1:0]              final_scale;
   logic signed [SCALE_SHIFT_W-1:0]              final_shift;
@@ -80,21 +84,21 @@ module pmd_list_llr
   logic                                         chunk_run;
   logic        [      CHUNK_W-1:0]              chunk;
   logic        [      CHUNK_W-1:0]              chunk_index;
-  logic        [        PED_W-1:0]              chunk0         [CHUNK];
-  logic        [        PED_W-1:0]              chunk1         [CHUNK];
-  logic                                         chunk_seen0    [CHUNK];
-  logic                                         chunk_seen1    [CHUNK];
-  logic                                         chunk_used     [CHUNK];
-  logic signed [       DIFF_W-1:0]              difference     [CHUNK];
+  logic        [        PED_W-1:0]              chunk0          [CHUNK];
+  logic        [        PED_W-1:0]              chunk1          [CHUNK];
+  logic                                         chunk_seen0     [CHUNK];
+  logic                                         chunk_seen1     [CHUNK];
+  logic                                         chunk_used      [CHUNK];
+  logic signed [       DIFF_W-1:0]              difference      [CHUNK];
   logic                                         product_valid;
   logic                                         product_last;
   logic        [      CHUNK_W-1:0]              product_chunk;
   re_tag_t                                      product_tag;
   logic signed [SCALE_SHIFT_W-1:0]              product_shift;
-  logic signed [    PRODUCT_W-1:0]              product        [CHUNK];
-  logic                                         product_both   [CHUNK];
-  logic                                         product_zero   [CHUNK];
-  logic                                         product_used   [CHUNK];
+  logic signed [    PRODUCT_W-1:0]              product         [CHUNK];
+  logic                                         product_both    [CHUNK];
+  logic                                         product_zero    [CHUNK];
+  logic                                         product_used    [CHUNK];
 
   logic        [     FLIGHT_W-1:0]              in_flight;
 
@@ -135,13 +139,25 @@ module pmd_list_llr
       ctx_layers[info.ctx]     <= info.layers;
       ctx_modulation[info.ctx] <= info.modulation;
     end
-    if (param.valid) begin
-      ctx_scale[param.ctx]      <= param.scale[0];
-      ctx_shift[param.ctx]      <= param.scale_shift[0];
-      ctx_axis_label[param.ctx] <= param.axis_label;
-      ctx_bit_map[param.ctx]    <= param.bit_map;
-    end
   end
+
+  assign store_write = {param.scale[0], param.scale_shift[0], param.axis_label, param.bit_map};
+
+  // Read the scale and labels while the header is on its way
+  pmd_ram_1r1w #(
+      .DEPTH(CTX),
+      .WIDTH(STORE_W)
+  ) u_label_store (
+      .clk          (clk),
+      .write_enable (param.valid),
+      .write_address(param.ctx),
+      .write_data   (store_write),
+      .read_enable  (in.next_hdr_valid),
+      .read_address (in.next_ctx),
+      .read_data    (store_read)
+  );
+
+  assign {read_scale, read_shift, read_axis_label, read_bit_map} = store_read;
 
   // Take the candidates and the settings of each RE's context
   always_ff @(posedge clk) begin
@@ -150,10 +166,10 @@ module pmd_list_llr
         lane_tag[lane]        <= in.hdr_tag;
         lane_layers[lane]     <= ctx_layers[in.hdr_tag.ctx];
         lane_bits[lane]       <= 3'(bits_per_symbol(ctx_modulation[in.hdr_tag.ctx]));
-        lane_scale[lane]      <= ctx_scale[in.hdr_tag.ctx];
-        lane_shift[lane]      <= ctx_shift[in.hdr_tag.ctx];
-        lane_axis_label[lane] <= ctx_axis_label[in.hdr_tag.ctx];
-        lane_bit_map[lane]    <= ctx_bit_map[in.hdr_tag.ctx];
+        lane_scale[lane]      <= read_scale;
+        lane_shift[lane]      <= read_shift;
+        lane_axis_label[lane] <= read_axis_label;
+        lane_bit_map[lane]    <= read_bit_map;
       end
       slot_ped[lane]  <= in.ped[lane];
       slot_path[lane] <= in.path[lane];

@@ -11,16 +11,19 @@ module pmd_kbest_checker
 ) (
     input logic                       clk,
     input logic                       rst_n,
-    input logic                       in_start     [LANES],
+    input logic                       in_start      [LANES],
     input logic                       in_hdr_valid,
     input logic [          ROB_W-1:0] in_seq,
     input logic                       in_slow,
     input logic [       ENGINE_W-1:0] in_engine,
-    input logic                       out_start    [LANES],
+    input logic                       out_start     [LANES],
     input logic                       out_hdr_valid,
     input logic [          ROB_W-1:0] out_seq,
     input logic                       out_slow,
-    input logic [$clog2(HDR_DEPTH):0] queue_count
+    input logic [          CTX_W-1:0] out_ctx,
+    input logic [$clog2(HDR_DEPTH):0] queue_count,
+    input logic                       next_hdr_valid,
+    input logic [          CTX_W-1:0] next_ctx
 );
 
   localparam int unsigned GAP_W = 6;
@@ -118,6 +121,15 @@ module pmd_kbest_checker
   header_with_survivors :
   assert property (out_hdr_valid == (out_starts != '0))
   else $error("survivor header and first survivor apart");
+
+  // The look-ahead for the row stores names the next header's context
+  next_header_follows :
+  assert property (next_hdr_valid |=> out_hdr_valid && out_ctx == $past(next_ctx))
+  else $error("look-ahead context %0d, header context %0d", $past(next_ctx), out_ctx);
+
+  header_announced :
+  assert property (out_hdr_valid |-> $past(next_hdr_valid))
+  else $error("header without look-ahead");
 
   // The header queue holds every RE inside the level
   queue_bounded :

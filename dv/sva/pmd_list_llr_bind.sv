@@ -17,6 +17,10 @@ bind pmd_list_llr pmd_list_llr_checker #(
     .lane_bits      (lane_bits),
     .lane_axis_label(lane_axis_label),
     .lane_bit_map   (lane_bit_map),
+    .hdr_valid      (in.hdr_valid),
+    .hdr_ctx        (in.hdr_tag.ctx),
+    .next_hdr_valid (in.next_hdr_valid),
+    .next_ctx       (in.next_ctx),
     .out_valid      (out.valid),
     .out_llr        (out.llr),
     .out_missing    (out.missing)

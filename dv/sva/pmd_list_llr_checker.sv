@@ -19,6 +19,10 @@ module pmd_list_llr_checker
     input logic        [        2:0]              lane_bits      [ LANES],
     input logic        [PAM_MAX-1:0][        3:0] lane_axis_label[ LANES],
     input logic        [  Q_MAX-1:0][        3:0] lane_bit_map   [ LANES],
+    input logic                                   hdr_valid,
+    input logic        [  CTX_W-1:0]              hdr_ctx,
+    input logic                                   next_hdr_valid,
+    input logic        [  CTX_W-1:0]              next_ctx,
     input logic                                   out_valid,
     input logic signed [   LI_W-1:0]              out_llr        [NT_MAX][Q_MAX],
     input logic                                   out_missing    [NT_MAX][Q_MAX]
@@ -141,6 +145,15 @@ module pmd_list_llr_checker
   missing_is_unit :
   assert property (out_valid |-> missing_wrong == '0)
   else $error("missing hypothesis with a value other than +1 or -1");
+
+  // The look-ahead for the label store names the next header's context
+  next_header_follows :
+  assert property (next_hdr_valid |=> hdr_valid && hdr_ctx == $past(next_ctx))
+  else $error("look-ahead context %0d, header context %0d", $past(next_ctx), hdr_ctx);
+
+  header_announced :
+  assert property (hdr_valid |-> $past(next_hdr_valid))
+  else $error("header without look-ahead");
 
   // Cover a missing hypothesis
   missing_seen :

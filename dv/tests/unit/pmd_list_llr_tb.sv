@@ -20,6 +20,8 @@ module pmd_list_llr_tb
     input logic [LANES*DEPTH*LEVEL_W-1:0] in_path,
     input logic                           in_hdr_valid,
     input logic [    $bits(re_tag_t)-1:0] in_hdr_tag,
+    input logic                           in_next_hdr_valid,
+    input logic [              CTX_W-1:0] in_next_ctx,
 
     input logic             info_valid,
     input logic [CTX_W-1:0] info_ctx,
@@ -83,6 +85,8 @@ module pmd_list_llr_tb
 
   assign final_list.hdr_valid = in_hdr_valid;
   assign final_list.hdr_tag   = re_tag_t'(in_hdr_tag);
+  assign final_list.next_hdr_valid = in_next_hdr_valid;
+  assign final_list.next_ctx = in_next_ctx;
 
   // Drive the group information broadcast
   assign info.valid           = info_valid;

@@ -124,8 +124,10 @@ class Bench:
 
     async def start(self):
         dut = self.dut
-        for name in ("in_start", "in_last", "in_valid", "in_hdr_valid", "info_valid", "param_valid"):
+        for name in ("in_start", "in_last", "in_valid", "in_hdr_valid", "in_next_hdr_valid", "info_valid",
+                     "param_valid"):
             getattr(dut, name).value = 0
+        dut.in_next_ctx.value = 0
         dut.in_ped.value = 0
         dut.in_path.value = 0
         dut.in_hdr_tag.value = 0
@@ -164,6 +166,11 @@ class Bench:
         dut.in_path.value = path
         dut.in_hdr_valid.value = header is not None
         dut.in_hdr_tag.value = 0 if header is None else pack_tag(**header)
+
+        # Announce the next cycle's header, as the last K-best level does
+        upcoming = [slot["tag"] for slot in self.timeline.get(self.cycle + 1, {}).values() if slot["start"]]
+        dut.in_next_hdr_valid.value = bool(upcoming)
+        dut.in_next_ctx.value = upcoming[0]["ctx"] if upcoming else 0
 
     async def load_group(self, ctx, group):
         dut = self.dut
@@ -355,6 +362,9 @@ def test_list_llr(build):
             "rtl/pmd_grp_param_if.sv",
             "rtl/pmd_llr_if.sv",
             "rtl/pmd_kbest_list_if.sv",
+            "rtl/pmd_ram_1r1w_tile.sv",
+            "rtl/pmd_ram_1r1w.sv",
+            "dv/macros/pmd_macros.f",
             "rtl/pmd_list_llr.sv",
             "dv/sva/pmd_list_llr_checker.sv",
             "dv/sva/pmd_list_llr_bind.sv",
