@@ -35,6 +35,78 @@ Module              Files                         Role
 RAMs are instantiated through ``pmd_ram_sp`` and ``pmd_ram_1r1w`` and the K-best clock
 gate through ``pmd_clock_gate``.
 
+Storage
+-------
+
+A RAM wrapper of 4,096 bits or fewer keeps its array in flops. A larger one is built from
+ASAP7 memory macros, ``pmd_ram_sp`` from the one-port fakeram7 and fakeram macros and
+``pmd_ram_1r1w`` from the 1R1W fakeregfile macros. The wrapper takes the macro that leaves
+the fewest bits unused, then the one that needs the fewest tiles, and tiles it in depth
+and width (``pmd_ram_sp_tile``, ``pmd_ram_1r1w_tile``). The bits of a word above the
+wrapper width are left unconnected.
+
+Both mappings behave the same at the wrapper ports. Read data appears in the cycle after
+the read and holds until the next read. A read of the word being written in the same
+cycle returns the old word, and a write through ``pmd_ram_sp`` returns the old word too.
+The Liberty views of the macros do not define these cases, so the simulation models in
+``dv/macros`` follow the flop mapping. If you use macros that behave otherwise, check
+that no user reads a word in the cycle it is written.
+
+The models are for simulation only. ``make lint`` reads them, ``make elab`` takes the
+macros as black boxes from their ports, and synthesis takes them from the Liberty views
+that ``syn/config.mk`` lists in ``ADDITIONAL_LIBS`` and ``ADDITIONAL_LEFS``, with a
+placement halo of 2 um.
+
+The table lists the buffers and the context-indexed copies, with the size of one
+instance in the handset build and the macros of one instance in each build. Pipeline
+registers, queues and sorter state are not in it. The CPE column applies the same choice
+to the CPE parameters, because no CPE top is built yet.
+
+======================= ========= ================== ====================== ======================= ==========================
+Array                   Instances Words x bits       Handset                CPE                     Reason
+                                  (bits)
+======================= ========= ================== ====================== ======================= ==========================
+RE buffer bank          2 / 4     512 x 64 (32,768)  4 x fakeregfile 128x64 4 x fakeregfile 128x64  Ingest writes while the RE
+(``pmd_re_issue``)                                                                                  issue reads
+Reorder buffer          1         64 x 202 (12,928)  10 x fakeregfile 32x46 18 x fakeregfile 32x46  Converters write while the
+(``pmd_pack``)                                                                                      drain reads
+QRD row store           4 / 8     16 x 290 (4,640)   7 x fakeregfile 32x46  13 x fakeregfile 32x46  One row per group slot and
+(``pmd_qrd_step``)                                                                                  step
+QRD handover buffer     12 / 56   32 x 42 (1,344)    flops                  flops                   4,096 bits or fewer
+(``pmd_qrd_step``)
+MVE filter store        1         128 x 144 (18,432) 16 x fakeregfile 32x46 10 x fakeregfile 128x64 One row of F per context
+(``pmd_mve``)                                                                                       and layer
+K-best row store of     2         32 x 159 (5,088)   4 x fakeregfile 32x46  7 x fakeregfile 32x46   One copy per real level,
+layer 0 (``pmd_kbest``)                                                                             read once per RE
+K-best row stores of    2 per     32 x 127, 95, 63   flops                  layers 1 to 4: 6, 5, 5, Entries left of the
+layers 1 and up         layer     (4,064 or fewer)                          4 x fakeregfile 32x46,  diagonal are not kept
+                                                                            then flops
+LMMSE group store       1         32 x 220 (7,040)   5 x fakeregfile 32x46  9 x fakeregfile 32x46   Read once per RE
+(``pmd_lmmse_llr``)
+List LLR label store    1         32 x 80 (2,560)    flops                  flops                   4,096 bits or fewer
+(``pmd_list_llr``)
+Packer group fields     1         32 x 102 (3,264)   flops                  flops                   4,096 bits or fewer, read
+(``pmd_pack``)                                                                                      at several contexts in one
+                                                                                                    cycle
+RE issue context copy   1         32 x 42 (1,344)    flops                  flops                   4,096 bits or fewer,
+(``pmd_re_issue``)                                                                                  control state
+======================= ========= ================== ====================== ======================= ==========================
+
+The netlist that ``make elab`` writes for ``pmd_top_hs`` holds 75 macros: 8 in the RE
+buffer, 10 in the reorder buffer, 28 in the QRD, 16 in the MVE, 8 in the K-best levels
+and 5 in the LMMSE LLR unit.
+
+The K-best, list LLR and LMMSE LLR context stores are read one cycle ahead of use, so
+the registered read of the wrapper adds no latency. A K-best level reads its row when the level above pops the header of
+the next RE (``next_hdr_valid``, ``next_ctx``), and the root level reads on acceptance.
+The last level passes the same look-ahead to the list LLR unit on ``pmd_kbest_list_if``.
+The LMMSE LLR unit reads the group word when it accepts an RE, and carries each layer's
+scale and shift and the group's labels down its pipeline with the layer. A store word
+holds until its next read, which can come only after the last use of the word, because
+a level takes one header at a time and the LMMSE unit one RE per layer walk. A context
+is written only by its broadcasts, before any of its REs is issued, so a read never meets
+a write of the same context.
+
 Group contexts
 --------------
 

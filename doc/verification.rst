@@ -57,6 +57,10 @@ Test                    Stimulus and checks
 ``test_list_llr``       Random unsorted lists, every modulation and layer count
 ``test_pack``           Backpressure, detectors overtaking in the reorder buffer, missing
                         hypotheses with a gain below one, zero layers, MALFORMED groups
+``test_ram``            Random reads and writes of both wrappers against a dictionary, read
+                        during write, for flop shapes and macro shapes tiled in depth and
+                        width, with the tile grid checked against an independent choice of
+                        macro, and checker probes
 ======================= ====================================================================
 
 Top-level tests

@@ -101,6 +101,8 @@ Synthesis of single units through their test wrappers, before placement:
 | `pmd_mve` | 73k | +542 ps | `make synth SYNTH_TOP=pmd_mve_tb` |
 | `pmd_kbest_level` (one of eight levels) | 160k | +568 ps | `make synth SYNTH_TOP=pmd_kbest_level` |
 | `pmd_qrd` | 483k | +487 ps | `make synth SYNTH_TOP=pmd_qrd_tb SYNTH_MEMORY_MAX_BITS=8192` |
+| `pmd_ram_1r1w`, 512 x 64 on four fakeregfile 128x64 | 515 | +1,346 ps | `make synth SYNTH_TOP=pmd_ram_1r1w SYNTH_PARAMS="DEPTH 512 WIDTH 64"` |
+| `pmd_ram_1r1w`, 32 x 159 on four fakeregfile 32x46 | 6 | +1,429 ps | `make synth SYNTH_TOP=pmd_ram_1r1w SYNTH_PARAMS="DEPTH 32 WIDTH 159"` |
 
 Layout of one unit through the stock flow, with the same configuration and constraints:
 
@@ -129,12 +131,17 @@ The test suite passes with these items open. Each has its reason.
    whole handset top has not been run, and neither has the gate-level simulation of a
    routed netlist. The full design is far above 40,000 cells and must be laid out unit by
    unit.
-4. The RAM wrappers always use their behavioural model, so every array, including the RE
-   buffer, the reorder buffer and the QRD row stores, synthesizes to flops. Mapping to the
-   ASAP7 fakeram and fakeregfile macros is not written.
+4. Arrays above 4,096 bits are on the ASAP7 fakeram and fakeregfile macros, but the
+   packer's group fields, the RE issue's context copy and the narrower K-best row stores
+   stay in flops because each is 4,096 bits or fewer (see the storage table in
+   `doc/design.rst`). The macro models in `dv/macros` return the old word when a read
+   meets a write of the same word, a case that the macros' Liberty views do not define.
+   Only `pmd_ram_1r1w` on its own has been synthesized with macros, and no macro has
+   been placed.
 5. Area is far above the review's estimate: one K-best level is 160k cells after synthesis,
    so the eight handset levels are estimated above one million cells, and the QRD is
-   483k cells with its arrays in flops.
+   483k cells with its arrays in flops. These figures were measured before the arrays
+   moved to macros and have not been rerun since.
 6. `make coverage` has not been run, so the 90 % line and branch target is not shown, and
    coverage is not part of CI.
 7. `make mutants` fails, so it is not part of CI. Of the 30 mutants, 21 are killed by their
