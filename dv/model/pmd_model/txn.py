@@ -76,8 +76,9 @@ class Model:
     stream frame by frame, the completion records, the faults and their counters.
     """
 
-    def __init__(self, nr=pk.NR):
+    def __init__(self, nr=pk.NR, build="hs"):
         self.nr = nr
+        self.build = build
         self.reset()
         self.thresholds = {}
         self.labels = {}
@@ -139,7 +140,7 @@ class Model:
             return True
         descriptor = pk.Descriptor.from_words(image)
         job = Job(len(self.jobs), descriptor, list(image))
-        if descriptor.field_fault(self.nr):
+        if descriptor.field_fault(self.nr, cpe=self.build == "cpe"):
             job.placeholder, job.completion_code = True, pk.JOB_DESC_ERROR
             self._fault(pk.FAULT_DESC_FIELD, descriptor.job_id, 0)
         elif any(other.job_id == descriptor.job_id for other in self.held()):
@@ -373,7 +374,7 @@ class Model:
                 thresholds=thresholds,
                 axis_label=axis_label,
                 bit_map=bit_map,
-                build="hs",
+                build=self.build,
             )
             for position, group in enumerate(ok):
                 flags = result["flag_values"]
