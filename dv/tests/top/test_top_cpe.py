@@ -1,0 +1,1011 @@
+"""CPE top-level tests"""
+
+import os
+from pathlib import Path
+
+import cocotb
+import numpy as np
+import pytest
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+
+import pmd_sim
+from pmd_cpe_env import READ_ID_RING, CpeEnv, draw_groups
+from pmd_env import cycle_now, random_labels
+from pmd_model import cpe, fixed
+from pmd_model import packets as pk
+
+REPO_ROOT = Path(__file__).resolve().parents[3]
+
+# PMD_SOAK sets the job count of each random test and lengthens the throughput jobs
+SOAK_JOBS = int(os.environ.get("PMD_SOAK", "0"))
+RANDOM_JOBS = SOAK_JOBS or 3
+THROUGHPUT_GROUPS = 32 if SOAK_JOBS else 16
+RE_INTERVAL = 8
+FAULT_BOUND = 2000
+THROUGHPUT_READ_LATENCY = 64
+ABORT_REACTION = 4
+FORCE_LMMSE = fixed.DET_LMMSE
+FORCE_KBEST = fixed.DET_KBEST
+AUTO = fixed.DET_AUTO
+BUILD_VALUE = cpe.NR | cpe.NT_MAX << 4 | pk.SLOTS << 8 | 5 << 12 | 1 << 16
+
+
+def seed_of(dut):
+    return cocotb.RANDOM_SEED & 0x7FFFFFFF
+
+
+async def start(dut, busy=0.0, read_latency=8, write_latency=4, labels=None, thresholds=None):
+    env = CpeEnv(dut, seed_of(dut), busy, read_latency, write_latency)
+    await env.reset()
+    await env.load_tables(labels=labels, thresholds=thresholds)
+    return env
+
+
+def descriptor(env, **fields):
+    values = {"job_id": env.job_id(), "layers": 4, "modulation": 1, "det_mode": FORCE_LMMSE}
+    values.update({"group_rbs": 2, "group_count": 2})
+    values.update(fields)
+    return pk.Descriptor(**values)
+
+
+def model_flags(env, job_id):
+    return [frame["group"].status.flag_names() for frame in env.model.frames if frame["job_id"] == job_id]
+
+
+def job_reads(env, job, after=0):
+    """Group read bursts issued at or after cycle after for the buffers of job."""
+    regions = [
+        (job.channel_addr, job.group_count * cpe.channel_bytes(job.layers)),
+        (job.re_addr, job.group_count * cpe.re_bytes(job.res)),
+    ]
+    return [
+        (cycle, address)
+        for cycle, identifier, address, _ in env.monitor.reads
+        if cycle >= after and identifier == 0 and any(start <= address < start + size for start, size in regions)
+    ]
+
+
+async def wait_until(env, condition, limit, what):
+    for _ in range(limit):
+        if condition():
+            return
+        await RisingEdge(env.dut.clk)
+    raise AssertionError(f"no {what} within {limit} cycles")
+
+
+# Registers
+
+
+@cocotb.test()
+async def register_map(dut):
+    env = await start(dut)
+
+    async def body():
+        assert await env.read(pk.ID) == pk.ID_VALUE
+        build = await env.read(pk.BUILD)
+        assert build == BUILD_VALUE, f"BUILD reads {build:#x}, expected {BUILD_VALUE:#x}"
+
+        # Check the ring registers' fields and reset values
+        masks = {pk.RING_BASE_LO: 0xFFFFFFC0, pk.RING_BASE_HI: 0xFFFFFFFF, pk.RING_SIZE: 0x1FF, pk.RING_TAIL: 0x1FF}
+        for address in (*masks, pk.RING_HEAD, pk.RING_CTRL):
+            assert await env.read(address) == 0, f"ring register {address:#x} not zero after reset"
+        for address, mask in masks.items():
+            await env.write(address, 0xFFFFFFFF)
+            value = await env.read(address)
+            assert value == mask, f"ring register {address:#x} reads {value:#x}, expected {mask:#x}"
+            await env.write(address, 0)
+        await env.write(pk.RING_HEAD, 0x55)
+        assert await env.read(pk.RING_HEAD) == 0, "RING_HEAD is read-only"
+        await env.write(pk.CTRL, 3)
+        assert await env.read(pk.CTRL) == 3
+        await env.write(pk.CTRL, 0)
+        for address in (0x418, 0x41C, 0x500, 0x800, 0xFFC):
+            await env.write(address, 0xFFFFFFFF, error=True)
+            assert await env.read(address, error=True) == 0, f"unmapped {address:#05x} reads non-zero"
+        dut._log.info("ID, BUILD and ring registers as specified")
+
+        # Raise a completion interrupt, then pop it away
+        await env.write(pk.IRQ_ENABLE, pk.IRQ_COMPLETION)
+        job = descriptor(env, group_count=1)
+        await env.start_job(job)
+        await env.wait_records(1)
+        await env.cycles(2)
+        assert int(dut.irq.value) == 1, "irq low with a record waiting and COMPLETION enabled"
+        await env.drain()
+        await env.cycles(2)
+        assert int(dut.irq.value) == 0, "irq high after the last record was popped"
+        await env.check_registers()
+
+    await env.run(body(), 20000)
+
+
+# Random jobs
+
+
+async def random_jobs(dut, modulation, via):
+    rng = np.random.default_rng(seed_of(dut) + modulation)
+    labels = {(1, code): random_labels(rng, fixed.BITS[code]) for code in range(3)}
+    thresholds = {(1, code): [int(value) for value in rng.integers(0, 40, 8)] for code in range(3)}
+    latency = int(rng.choice([4, 24, 64]))
+    env = await start(dut, busy=0.3, read_latency=latency, labels=labels, thresholds=thresholds)
+    if via == "ring":
+        await env.ring_setup(8)
+
+    async def body():
+        for number in range(RANDOM_JOBS):
+            if via == "apb":
+                await env.free_slot()
+            job = descriptor(
+                env,
+                layers=int(rng.integers(1, cpe.NT_MAX + 1)),
+                modulation=modulation,
+                k=int(rng.choice([1, 8, 9, 16])),
+                det_mode=int(rng.choice([FORCE_LMMSE, AUTO, FORCE_KBEST])),
+                bank=int(rng.integers(0, 2)),
+                gain=int(rng.choice([256, rng.integers(32, 4096)])),
+                clip=int(rng.choice([127, 31, rng.integers(1, 128)])),
+                group_rbs=int(rng.integers(cpe.MIN_RBS, 5)),
+                group_count=int(rng.integers(1, 3)),
+            )
+            snr = float(rng.choice([0.0, 10.0, 20.0, 30.0]))
+            correlation = str(rng.choice(["uncorrelated", "moderate", "high"]))
+            await env.start_job(job, via=via, snr_db=snr, correlation=correlation)
+            kinds = "".join("K" if frame["group"].kbest else "L" for frame in env.model.frames if frame["job_id"] == job.job_id)
+            dut._log.info(
+                "job %d via %s: id %d, %d layers, modulation %d, %d x %d REs, %s at %.0f dB, mode %d, K %d, "
+                "bank %d, gain %d, clip %d, detectors %s",
+                number, via, job.job_id, job.layers, modulation, job.group_count, job.res, correlation, snr,
+                job.det_mode, job.k, job.bank, job.gain, job.clip, kinds,
+            )  # fmt: skip
+        await env.drain()
+        await env.check_registers()
+
+    await env.run(body(), 30000 + 20000 * RANDOM_JOBS)
+    dut._log.info(
+        "%d jobs bit-exact in memory, read latency %d, at most %d reads and %d writes in flight",
+        RANDOM_JOBS, latency, env.monitor.max_reads, env.monitor.max_writes,
+    )  # fmt: skip
+
+
+@cocotb.test()
+async def random_qpsk(dut):
+    await random_jobs(dut, 0, "apb")
+
+
+@cocotb.test()
+async def random_16qam(dut):
+    await random_jobs(dut, 1, "ring")
+
+
+@cocotb.test()
+async def random_64qam(dut):
+    await random_jobs(dut, 2, "ring")
+
+
+# Robustness of single groups at 8x8
+
+
+async def run_corner(dut, jobs, expect_flag=None, busy=0.2):
+    """Run (descriptor fields, group maker) jobs, then a clean job; all bit-exact."""
+    env = await start(dut, busy=busy)
+
+    async def body():
+        for fields, make in jobs:
+            job = descriptor(env, **fields)
+            groups = draw_groups(env.rng, job, snr_db=20.0)
+            groups = make(env.rng, job, groups) if make else groups
+            env.place(job, groups)
+            await env.free_slot()
+            await env.submit(job)
+            dut._log.info("job %d submitted, model flags %s", job.job_id, model_flags(env, job.job_id))
+        if expect_flag:
+            flags = [frame["group"].status.flag_names() for frame in env.model.frames]
+            assert any(expect_flag in group for group in flags), f"stimulus misses {expect_flag}: {flags}"
+        await env.free_slot()
+        clean = descriptor(env, layers=8, modulation=2, group_count=2)
+        await env.start_job(clean)
+        await env.drain()
+        await env.check_registers()
+        dut._log.info("%d groups bit-exact, clean job %d unaffected", len(env.model.frames), clean.job_id)
+
+    await env.run(body(), 60000)
+    return env
+
+
+def singular(rng, job, groups):
+    out = []
+    for h_re, h_im, y_re, y_im in groups:
+        h_re, h_im = h_re.copy(), h_im.copy()
+        h_re[:, 1], h_im[:, 1] = h_re[:, 0], h_im[:, 0]
+        if job.layers > 3:
+            h_re[:, 3], h_im[:, 3] = -h_im[:, 2], h_re[:, 2]
+        if job.layers > 5:
+            h_re[:, 5], h_im[:, 5] = -h_re[:, 4], -h_im[:, 4]
+        out.append((h_re, h_im, y_re, y_im))
+    return out
+
+
+def with_sigma(sigma):
+    def make(rng, job, groups):
+        job.sigma = sigma
+        return groups
+
+    return make
+
+
+def tiny_sigma(rng, job, groups):
+    # Pick the smallest sigma whose scaled value is non-zero in every group, so that
+    # the extension is present but far below the rank threshold
+    for sigma in range(1, 1 << 12):
+        scaled = [fixed.normalize(h_re, h_im, sigma, job.modulation)["sigma_e"] for h_re, h_im, _, _ in groups]
+        if min(scaled) >= 4:
+            job.sigma = sigma
+            return groups
+    raise AssertionError("no sigma gives a non-zero sigma_e")
+
+
+def then(*makers):
+    def make(rng, job, groups):
+        for maker in makers:
+            groups = maker(rng, job, groups)
+        return groups
+
+    return make
+
+
+def zero_layer(rng, job, groups):
+    out = []
+    for h_re, h_im, y_re, y_im in groups:
+        h_re, h_im = h_re.copy(), h_im.copy()
+        h_re[:, job.layers - 2] = 0
+        h_im[:, job.layers - 2] = 0
+        out.append((h_re, h_im, y_re, y_im))
+    return out
+
+
+def full_scale(rng, job, groups):
+    out = []
+    for h_re, h_im, y_re, y_im in groups:
+        h_re, h_im, y_re, y_im = (part.copy() for part in (h_re, h_im, y_re, y_im))
+        h_re[0, 0], h_im[5, 0] = 32767, -32768
+        y_re[::3, 0] = 32767
+        y_im[1::5, 6] = -32768
+        out.append((h_re, h_im, y_re, y_im))
+    return out
+
+
+def orthogonal_silent(rng, job, groups):
+    # Give every layer its own antenna at one amplitude and receive nothing, so every
+    # candidate of a level has the same PED
+    out = []
+    for _, _, y_re, _ in groups:
+        h_re = np.zeros((cpe.NR, job.layers), dtype=np.int64)
+        h_re[np.arange(job.layers), np.arange(job.layers)] = 1024
+        silent = np.zeros_like(y_re)
+        out.append((h_re, np.zeros_like(h_re), silent, silent.copy()))
+    job.sigma = 256
+    return out
+
+
+@cocotb.test()
+async def singular_channel(dut):
+    # The first job is rescued by sigma alone; the second has sigma too small for the rank threshold
+    await run_corner(
+        dut,
+        [
+            ({"layers": 8, "modulation": 1}, singular),
+            ({"layers": 4, "modulation": 2}, then(singular, tiny_sigma)),
+        ],
+        expect_flag="RANK_DEFICIENT",
+    )
+
+
+@cocotb.test()
+async def sigma_zero(dut):
+    await run_corner(
+        dut,
+        [
+            ({"layers": 8, "modulation": 1}, with_sigma(0)),
+            ({"layers": 3, "modulation": 0}, then(singular, with_sigma(0))),
+        ],
+        expect_flag="SIGMA_ZERO",
+    )
+
+
+@cocotb.test()
+async def zero_energy_layer(dut):
+    env = await run_corner(
+        dut,
+        [
+            ({"layers": 8, "modulation": 2}, zero_layer),
+            ({"layers": 2, "modulation": 1, "det_mode": FORCE_KBEST, "k": 9}, then(zero_layer, with_sigma(0))),
+        ],
+        expect_flag="ZERO_LAYER",
+    )
+
+    # Check the rule itself on the memory written, not only the model
+    for frame, _ in env.model.regions():
+        job = env.model.job(frame["job_id"]).descriptor
+        if "ZERO_LAYER" not in frame["group"].status.flag_names():
+            continue
+        data = b"".join(env.memory.lines[address] for address in frame["llr_addresses"])
+        llrs = np.frombuffer(data[: frame["llr_count"]], dtype=np.int8)
+        layer = llrs.reshape(job.res, job.layers, job.bits)[:, job.layers - 2]
+        assert not layer.any(), f"job {job.job_id}: zero layer carries non-zero LLRs"
+
+
+@cocotb.test()
+async def saturated_inputs(dut):
+    await run_corner(dut, [({"layers": 8, "modulation": 1}, full_scale)], expect_flag="INPUT_SAT")
+
+
+@cocotb.test()
+async def identical_peds(dut):
+    await run_corner(
+        dut,
+        [
+            ({"layers": 8, "modulation": 0, "det_mode": FORCE_KBEST, "k": 16}, orthogonal_silent),
+            ({"layers": 5, "modulation": 1, "det_mode": FORCE_KBEST, "k": 9}, orthogonal_silent),
+        ],
+        expect_flag="KBEST",
+    )
+
+
+@cocotb.test()
+async def kbest_abort_k_change(dut):
+    # Abort a running K=16 job and the K=8 job behind it while no write response
+    # returns, then run a job with another K
+    env = await start(dut, busy=0.1)
+
+    async def body():
+        env.slave.hold_writes(True)
+        running = descriptor(env, layers=4, modulation=2, det_mode=FORCE_KBEST, k=16, group_count=4)
+        await env.start_job(running, snr_db=15.0)
+        queued = descriptor(env, layers=2, det_mode=FORCE_KBEST, k=8, group_count=2)
+        await env.start_job(queued, snr_db=15.0)
+        await wait_until(env, lambda: job_reads(env, queued) and env.monitor.writes, 20000, "write of the first job")
+        dut._log.info("both jobs reading, %d write bursts taken, aborting", len(env.monitor.writes))
+        await env.abort(queued.job_id, started=True)
+        await env.abort(running.job_id, started=True)
+        env.slave.hold_writes(False)
+        await env.wait_records(2)
+        await env.cycles(16)
+        for job in (running, queued):
+            whole = env.settle_abort(job.job_id)
+            dut._log.info("job %d aborted with %d groups whole", job.job_id, whole)
+
+        clean = descriptor(env, layers=8, modulation=1, det_mode=FORCE_KBEST, k=4, group_count=2)
+        await env.start_job(clean, snr_db=15.0)
+        await env.drain()
+        await env.check_registers(exact_first=(pk.FAULT_ABORTED, queued.job_id, 0))
+        dut._log.info("job %d with K 4 bit-exact after both aborts", clean.job_id)
+
+    await env.run(body(), 60000)
+
+
+# Abort
+
+
+@cocotb.test()
+async def abort_queued(dut):
+    env = await start(dut, busy=0.2)
+
+    async def body():
+        env.slave.hold_reads(True)
+        env.model.reads_held = True
+        jobs = [descriptor(env, layers=layers, group_count=2) for layers in (2, 6, 3)]
+        for job in jobs:
+            await env.start_job(job)
+        await env.cycles(50)
+        await env.abort(jobs[1].job_id)
+        env.slave.hold_reads(False)
+        env.model.release_reads()
+        await env.drain()
+        await env.check_registers(exact_first=(pk.FAULT_ABORTED, jobs[1].job_id, 0))
+        assert not job_reads(env, jobs[1]), "the DMA read the buffers of an aborted queued job"
+        dut._log.info("queued job %d aborted with nothing read, jobs around it bit-exact", jobs[1].job_id)
+
+    await env.run(body(), 30000)
+
+
+@cocotb.test()
+async def abort_running_reads_outstanding(dut):
+    env = await start(dut, read_latency=128)
+
+    async def body():
+        running = descriptor(env, layers=8, modulation=2, group_count=6)
+        await env.start_job(running)
+        following = descriptor(env, layers=2, modulation=1, group_count=2)
+        await env.start_job(following)
+        await wait_until(env, lambda: len(job_reads(env, running)) >= 3, 5000, "reads of the running job")
+        outstanding = len(env.monitor.reads_in_flight)
+        await env.abort(running.job_id, started=True)
+        dut._log.info("aborted job %d with %d group reads outstanding", running.job_id, outstanding)
+        assert outstanding > 0, "no read outstanding at the abort"
+        await env.wait_records(1)
+        late = job_reads(env, running, after=env.abort_cycle + ABORT_REACTION)
+        assert not late, f"{len(late)} reads of the aborted job issued after it, first at cycle {late[0][0]}"
+        whole = env.settle_abort(running.job_id)
+        dut._log.info("job %d: %d groups whole", running.job_id, whole)
+        await env.drain()
+        await env.check_registers(exact_first=(pk.FAULT_ABORTED, running.job_id, 0))
+        dut._log.info("job %d after the abort bit-exact", following.job_id)
+
+    await env.run(body(), 40000)
+
+
+# Write responses and completion
+
+
+@cocotb.test()
+async def completion_after_last_response(dut):
+    env = await start(dut, busy=0.2)
+
+    async def body():
+        await env.write(pk.IRQ_ENABLE, pk.IRQ_COMPLETION)
+
+        # Hold the response of the last status block, then abort too late
+        job = descriptor(env, layers=4, modulation=1, group_count=2)
+        await env.start_job(job)
+        last = cpe.status_address(job, job.group_count - 1)
+        env.slave.hold_writes(True, [last])
+        await wait_until(env, lambda: last in env.slave.taken, 20000, "last status block")
+        await env.cycles(200)
+        assert int(dut.irq.value) == 0, "completion interrupt before the last status block's response"
+        assert await env.read(pk.COMPLETION_LEVEL) == 0, "record pushed before the last status block's response"
+        await env.write(pk.ABORT, job.job_id)
+        status = pk.parse_abort_status(await env.read(pk.ABORT_STATUS))
+        assert (status["done"], status["found"]) == (1, 0), f"abort with the last response held: {status}"
+        released = cycle_now()
+        env.slave.hold_writes(False)
+        waited = await env.wait_signal(dut.irq, 1, 2000)
+        assert waited is not None, "no completion interrupt after the response"
+        dut._log.info("completion interrupt %d cycles after the held response was released", cycle_now() - released)
+        await env.drain()
+
+        # Fail the last LLR burst late
+        job = descriptor(env, layers=3, modulation=2, group_count=2)
+        groups = draw_groups(env.rng, job)
+        env.place(job, groups, near_page_end=False)
+        failing = cpe.status_address(job, 1) - 16
+        for errors in (env.slave.write_errors, env.model.write_errors):
+            errors.append((failing, failing + 16, cpe.SLVERR))
+        env.slave.hold_writes(True, [failing])
+        await env.submit(job)
+        await wait_until(env, lambda: failing in env.slave.taken, 20000, "last LLR burst")
+        await env.cycles(200)
+        assert int(dut.irq.value) == 0, "completion interrupt before the failing response"
+        issued = [address for _, address, _ in env.monitor.writes]
+        assert cpe.status_address(job, 1) not in issued, "status block issued before the LLR burst's response"
+        env.slave.hold_writes(False)
+        await env.drain()
+        await env.check_registers(exact_first=(pk.FAULT_BUS_ERROR, job.job_id, 1))
+        dut._log.info("job %d completed BUS_ERROR after the late error response", job.job_id)
+
+    await env.run(body(), 40000)
+
+
+# Bus errors
+
+
+def error_range(address, response):
+    return (address, address + 16, response)
+
+
+@cocotb.test()
+async def read_errors(dut):
+    env = await start(dut, busy=0.2)
+
+    async def body():
+        job = descriptor(env, layers=3, modulation=1, group_count=3)
+        groups = draw_groups(env.rng, job)
+        env.place(job, groups)
+        ranges = [
+            error_range(job.channel_addr + 16, cpe.SLVERR),
+            error_range(job.re_addr + cpe.re_bytes(job.res) + 160, cpe.DECERR),
+        ]
+        env.slave.read_errors += ranges
+        env.model.read_errors += ranges
+        await env.submit(job)
+        codes = [frame["group"].code for frame in env.model.frames]
+        assert codes == [pk.GROUP_BUS_ERROR, pk.GROUP_BUS_ERROR, pk.GROUP_OK], f"stimulus gives {codes}"
+        clean = descriptor(env, layers=8, modulation=2, group_count=2)
+        await env.start_job(clean)
+        await env.drain()
+        await env.check_registers(exact_first=(pk.FAULT_BUS_ERROR, job.job_id, 0))
+        dut._log.info("channel and RE read errors gave BUS_ERROR groups, job %d clean", clean.job_id)
+
+    await env.run(body(), 30000)
+
+
+@cocotb.test()
+async def write_errors(dut):
+    env = await start(dut, busy=0.2)
+
+    async def body():
+        job = descriptor(env, layers=5, modulation=2, group_count=3)
+        groups = draw_groups(env.rng, job)
+        env.place(job, groups)
+        ranges = [
+            error_range(cpe.group_base(job, 0) + 32, cpe.SLVERR),
+            error_range(cpe.status_address(job, 1), cpe.DECERR),
+        ]
+        env.slave.write_errors += ranges
+        env.model.write_errors += ranges
+        await env.submit(job)
+        clean = descriptor(env, layers=8, modulation=1, group_count=2)
+        await env.start_job(clean)
+        await env.drain()
+        await env.check_registers(exact_first=(pk.FAULT_BUS_ERROR, job.job_id, 0))
+        dut._log.info("LLR and status block write errors reported, job %d clean", clean.job_id)
+
+    await env.run(body(), 30000)
+
+
+@cocotb.test()
+async def descriptor_read_error(dut):
+    env = await start(dut, busy=0.2)
+
+    async def body():
+        await env.write(pk.IRQ_ENABLE, pk.IRQ_RING_HALT)
+        await env.ring_setup(4)
+        first = descriptor(env, layers=2, group_count=1)
+        second = descriptor(env, layers=6, modulation=2, group_count=2)
+        for job in (first, second):
+            env.place(job, draw_groups(env.rng, job))
+            env.ring_store(job, env.model.ring["tail"] + (job is second))
+        entry = env.model.ring_entry(1) + 32
+        for errors in (env.slave.read_errors, env.model.read_errors):
+            errors.append(error_range(entry, cpe.SLVERR))
+        await env.ring_advance(2)
+        await wait_until(env, lambda: int(dut.irq.value), 5000, "RING_HALT interrupt")
+        assert await env.read(pk.RING_CTRL) & cpe.RING_CTRL_HALTED, "HALTED clear after the fetch error"
+        assert await env.read(pk.RING_HEAD) == 1, "RING_HEAD moved past the failing entry"
+        assert await env.read(pk.IRQ_STATUS) & pk.IRQ_RING_HALT
+        await env.drain()
+        await env.check_registers(exact_first=(pk.FAULT_RING_FETCH, 0, 1))
+
+        # Read the same entry again once the memory answers
+        env.slave.read_errors.clear()
+        env.model.read_errors.clear()
+        await env.write(pk.IRQ_CLEAR, pk.IRQ_RING_HALT)
+        await env.write(pk.RING_CTRL, cpe.RING_CTRL_HALTED)
+        env.model.clear_halted()
+        await env.drain()
+        await env.check_registers()
+        assert await env.read(pk.RING_HEAD) == 2
+        dut._log.info("ring halted at entry 1, then job %d fetched again and bit-exact", second.job_id)
+
+    await env.run(body(), 30000)
+
+
+async def measure_capture(env, name, expected, inject, errors):
+    """Clear the faults, inject one, and time its capture from the error response."""
+    dut = env.dut
+    await env.clear_faults()
+    assert await env.wait_signal(dut.irq, 0, 20) is not None, "irq stays high after the clear"
+    before = len(errors)
+    await inject()
+    waited = await env.wait_signal(dut.irq, 1, 3 * FAULT_BOUND)
+    assert waited is not None, f"{name}: no fault interrupt within {3 * FAULT_BOUND} cycles"
+    assert len(errors) > before, f"{name}: interrupt before any error response"
+    latency = cycle_now() - errors[before][0] if isinstance(errors[before], tuple) else cycle_now() - errors[before]
+    capture = pk.parse_fault_capture(await env.read(pk.FAULT_CAPTURE))
+    dut._log.info("%s: captured %s %d cycles after the error response", name, capture, latency)
+    assert capture.valid and capture.key() == expected, f"{name}: FAULT_CAPTURE {capture}, expected {expected}"
+    return latency
+
+
+@cocotb.test()
+async def fault_capture_latency(dut):
+    env = await start(dut, busy=0.2)
+    latencies = {}
+
+    async def body():
+        await env.write(pk.IRQ_ENABLE, pk.IRQ_FAULT)
+
+        def job_with(errors_of, where):
+            job = descriptor(env, layers=8, modulation=2, group_rbs=4, group_count=2)
+            env.place(job, draw_groups(env.rng, job))
+            address = where(job)
+            for errors in (getattr(env.slave, errors_of), getattr(env.model, errors_of)):
+                errors.append(error_range(address, cpe.SLVERR))
+            return job
+
+        reading = job_with("read_errors", lambda job: job.re_addr + cpe.re_bytes(job.res) + 64)
+        latencies["BUS_ERROR read"] = await measure_capture(
+            env, "BUS_ERROR read", (pk.FAULT_BUS_ERROR, reading.job_id, 1),
+            lambda: env.submit(reading), env.monitor.read_errors,
+        )  # fmt: skip
+        await env.drain()
+
+        writing = job_with("write_errors", lambda job: cpe.group_base(job, 0) + 16)
+        latencies["BUS_ERROR write"] = await measure_capture(
+            env, "BUS_ERROR write", (pk.FAULT_BUS_ERROR, writing.job_id, 0),
+            lambda: env.submit(writing), env.monitor.write_errors,
+        )  # fmt: skip
+        await env.drain()
+
+        await env.ring_setup(2)
+        entry = descriptor(env, layers=1, modulation=0, group_count=1)
+        env.place(entry, draw_groups(env.rng, entry))
+        env.ring_store(entry)
+        for errors in (env.slave.read_errors, env.model.read_errors):
+            errors.append(error_range(env.model.ring_entry(0), cpe.DECERR))
+        latencies["RING_FETCH"] = await measure_capture(
+            env, "RING_FETCH", (pk.FAULT_RING_FETCH, 0, 0), env.ring_advance, env.monitor.read_errors
+        )
+        env.slave.read_errors.clear()
+        env.model.read_errors.clear()
+        await env.write(pk.RING_CTRL, cpe.RING_CTRL_HALTED)
+        env.model.clear_halted()
+        await env.drain()
+        await env.check_registers()
+
+        table = ", ".join(f"{name} {cycles}" for name, cycles in latencies.items())
+        dut._log.info("fault capture latency in cycles: %s", table)
+        worst = max(latencies, key=latencies.get)
+        assert latencies[worst] <= FAULT_BOUND, f"{worst} captured after {latencies[worst]} cycles"
+
+    await env.run(body(), 40000)
+
+
+# Descriptor ring
+
+
+@cocotb.test()
+async def ring_wrap_size_1(dut):
+    env = await start(dut, busy=0.2)
+
+    async def body():
+        await env.ring_setup(1)
+        for number in range(3):
+            job = descriptor(env, layers=int(env.rng.integers(1, 9)), group_count=1)
+            env.place(job, draw_groups(env.rng, job))
+            await env.ring_push(job)
+            while await env.read(pk.RING_HEAD) != env.ring_tail:
+                await env.cycles(8)
+            dut._log.info("entry %d fetched, RING_HEAD %d", number, env.ring_tail)
+        await env.drain()
+        await env.check_registers()
+        assert await env.read(pk.RING_HEAD) == env.model.ring["head"] == 1
+
+    await env.run(body(), 30000)
+
+
+@cocotb.test()
+async def ring_wrap_size_256(dut):
+    env = await start(dut, read_latency=4)
+    size = cpe.RING_SIZE_MAX
+
+    async def body():
+        await env.ring_setup(size, enable=False)
+
+        # Fill the ring with placeholders and two real jobs before the wrap
+        real = {}
+        for index in range(size):
+            if index >= size - 2:
+                job = descriptor(env, job_id=250 + index - (size - 2), layers=2, group_count=1)
+                env.place(job, draw_groups(env.rng, job))
+                real[index] = job
+            else:
+                job = descriptor(env, job_id=1 + index % 200, clip=0)
+            env.ring_store(job, index)
+        await env.ring_advance(size)
+        await env.write(pk.CTRL, cpe.CTRL_RING_ENABLE)
+        env.model.write_ctrl(cpe.CTRL_RING_ENABLE)
+
+        # Refill entries 0 and 1 once they have been read, and pass the wrap
+        while await env.read(pk.RING_HEAD) < 2:
+            await env.pop_available()
+        for index in (0, 1):
+            job = descriptor(env, job_id=252 + index, layers=3, modulation=2, group_count=1)
+            env.place(job, draw_groups(env.rng, job))
+            env.ring_store(job, index)
+            real[size + index] = job
+        await env.ring_advance(2)
+        await env.drain()
+        head = await env.read(pk.RING_HEAD)
+        assert head == env.model.ring["head"] == size + 2, f"RING_HEAD {head}"
+        await env.check_registers()
+        dut._log.info("%d entries fetched through the wrap, jobs %s bit-exact", size + 2, sorted(real))
+
+    await env.run(body(), 120000)
+
+
+@cocotb.test()
+async def ring_tail_during_fetch(dut):
+    env = await start(dut, read_latency=96)
+
+    async def body():
+        await env.ring_setup(8)
+        jobs = [descriptor(env, layers=2, group_count=1) for _ in range(3)]
+        for index, job in enumerate(jobs):
+            env.place(job, draw_groups(env.rng, job))
+            env.ring_store(job, index)
+        await env.ring_advance(1)
+        ring_reads = lambda: [read for read in env.monitor.reads if read[1] == READ_ID_RING]  # noqa: E731
+        await wait_until(env, ring_reads, 2000, "descriptor read")
+        await env.ring_advance(2)
+        assert env.monitor.ring_reads_in_flight == 1, "the first descriptor read finished before RING_TAIL was written"
+        await env.drain()
+        await env.check_registers()
+        assert await env.read(pk.RING_HEAD) == 3
+        dut._log.info("RING_TAIL written during a descriptor read, all three jobs bit-exact")
+
+    await env.run(body(), 20000)
+
+
+@cocotb.test()
+async def ring_malformed_descriptor(dut):
+    env = await start(dut, busy=0.2)
+
+    async def body():
+        await env.ring_setup(4)
+        good = descriptor(env, layers=4, modulation=2, group_count=1)
+        misaligned = descriptor(env, layers=2, group_count=1)
+        after = descriptor(env, layers=7, modulation=0, group_count=2)
+        twin = descriptor(env, job_id=good.job_id, layers=1, group_count=1)
+        for job in (good, misaligned, after, twin):
+            env.place(job, draw_groups(env.rng, job))
+        misaligned.re_addr += 8
+        for job in (good, misaligned, after, twin):
+            await env.ring_push(job)
+        await env.drain()
+        await env.check_registers(exact_first=(pk.FAULT_DESC_FIELD, misaligned.job_id, 0))
+        assert env.model.count_range(pk.FAULT_DESC_DUP_ID) == (1, 1)
+        dut._log.info("misaligned and duplicate descriptors completed DESC_ERROR between clean jobs")
+
+    await env.run(body(), 30000)
+
+
+@cocotb.test()
+async def submit_meets_ring(dut):
+    env = await start(dut, read_latency=64)
+
+    async def body():
+        held = [descriptor(env, layers=1, modulation=0, group_count=1) for _ in range(3)]
+        for job in held:
+            await env.start_job(job)
+        await env.wait_records(3)
+
+        # A ring fetch starts for the last free slot, and an APB submit takes the slot
+        await env.ring_setup(4)
+        fetched = descriptor(env, layers=2, group_count=1)
+        env.place(fetched, draw_groups(env.rng, fetched))
+        env.ring_store(fetched)
+        env.ring_tail = 1
+        await env.write(pk.RING_TAIL, 1)
+        submitted = descriptor(env, layers=3, group_count=1)
+        await env.start_job(submitted)
+        env.model.write_tail(1)
+        ring_read = [cycle for cycle, identifier, *_ in env.monitor.reads if identifier == READ_ID_RING]
+        dut._log.info("descriptor read issued at cycles %s, APB submit done at %d", ring_read, cycle_now())
+        await env.cycles(300)
+        assert await env.read(pk.RING_HEAD) == 0, "ring descriptor entered with no free slot"
+        assert (await env.read(pk.STATUS) >> 4) & 7 == 4
+        await env.drain()
+        await env.check_registers()
+        assert await env.read(pk.RING_HEAD) == 1
+        dut._log.info("APB submit entered first, ring descriptor %d after the pop", fetched.job_id)
+
+    await env.run(body(), 30000)
+
+
+@cocotb.test()
+async def halted_clear_meets_fetch_error(dut):
+    # Clear HALTED at cycles around the failing descriptor read. A clear that comes
+    # before the halt or with it leaves the ring halted; a later one reads the entry again.
+    latency = 16
+    env = await start(dut, read_latency=latency)
+    outcomes = {}
+
+    async def body():
+        await env.ring_setup(1)
+        env.slave.read_errors_once = True
+        for offset in range(-4, 11):
+            job = descriptor(env, clip=0)
+            env.ring_store(job)
+            entry = env.model.ring_entry(env.model.ring["head"])
+            env.slave.read_errors.append(error_range(entry, cpe.SLVERR))
+            env.model.read_errors.append(error_range(entry, cpe.SLVERR))
+            issued = len(env.monitor.reads)
+            await env.ring_advance()
+            env.model.read_errors.clear()
+            await wait_until(env, lambda: len(env.monitor.reads) > issued, 200, "descriptor read")
+            target = env.monitor.reads[issued][0] + latency + cpe.DESCRIPTOR_BYTES // 16 + offset
+            while cycle_now() < target - 2:
+                await RisingEdge(dut.clk)
+            await env.write(pk.RING_CTRL, cpe.RING_CTRL_HALTED)
+            await env.cycles(40)
+            halted = bool(await env.read(pk.RING_CTRL) & cpe.RING_CTRL_HALTED)
+            outcomes[offset] = halted
+            if halted:
+                await env.write(pk.RING_CTRL, cpe.RING_CTRL_HALTED)
+            env.model.clear_halted()
+            await env.drain()
+        dut._log.info("HALTED after a clear at offsets from the error response: %s", outcomes)
+        flags = [outcomes[offset] for offset in sorted(outcomes)]
+        assert flags == sorted(flags, reverse=True), f"outcome not monotonic in the clear's cycle: {outcomes}"
+        assert flags[0] and not flags[-1], f"the sweep does not reach both outcomes: {outcomes}"
+        await env.check_registers()
+
+    await env.run(body(), 30000)
+
+
+# Reset
+
+
+@cocotb.test()
+async def reset_mid_traffic(dut):
+    env = await start(dut, busy=0.2, read_latency=64, write_latency=40)
+
+    async def body():
+        await env.write(pk.IRQ_ENABLE, pk.IRQ_COMPLETION | pk.IRQ_FAULT)
+        await env.ring_setup(4)
+        monitor = env.monitor
+        writing = descriptor(env, layers=8, modulation=2, group_count=2)
+        await env.start_job(writing)
+        await wait_until(env, lambda: monitor.writes_waiting, 30000, "writes in flight")
+        reading = descriptor(env, layers=8, modulation=2, group_count=6)
+        await env.start_job(reading)
+        await wait_until(env, lambda: monitor.reads_in_flight and monitor.writes_waiting, 2000, "reads and writes in flight")
+        await FallingEdge(dut.clk)
+        reads, writes = len(monitor.reads_in_flight), len(monitor.writes_waiting)
+        dut._log.info("reset with %d read and %d write bursts outstanding", reads, writes)
+
+        # Hold an APB access through the reset and check that nothing is taken
+        dut.rst_n.value = 0
+        for cycle in range(6):
+            dut.psel.value, dut.penable.value, dut.paddr.value, dut.pwrite.value = 1, int(cycle > 0), pk.ID, 0
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            seen = {name: int(getattr(dut, name).value) for name in ("pready", "irq")}
+            seen.update({name: monitor.value(name) for name in ("arvalid", "awvalid", "wvalid")})
+            assert not any(seen.values()), f"reset cycle {cycle}: {seen}"
+            await FallingEdge(dut.clk)
+        env.slave.reset()
+        env.model.reset()
+        env.slave.written.clear()
+        monitor.issued.clear()
+        monitor.acknowledged.clear()
+        stale_before = monitor.stale_responses
+
+        # Release reset with an APB setup phase in the first cycle
+        dut.rst_n.value = 1
+        dut.psel.value, dut.penable.value, dut.paddr.value, dut.pwrite.value = 1, 0, pk.ID, 0
+        await RisingEdge(dut.clk)
+        dut.penable.value = 1
+        await FallingEdge(dut.clk)
+        assert int(dut.pready.value) == 1, "APB access started in the first cycle after reset waits"
+        assert int(dut.prdata.value) == pk.ID_VALUE, f"ID reads {int(dut.prdata.value):#x}"
+        ready = (monitor.value("rready"), monitor.value("bready"))
+        assert ready == (1, 1), f"rready, bready {ready} in the first cycle after reset"
+        await RisingEdge(dut.clk)
+        dut.psel.value, dut.penable.value = 0, 0
+        await FallingEdge(dut.clk)
+
+        # Registers are back at their reset values
+        for address, name in ((pk.STATUS, "STATUS"), (pk.COMPLETION_LEVEL, "COMPLETION_LEVEL"),
+                              (pk.FAULT_CAPTURE, "FAULT_CAPTURE"), (pk.IRQ_STATUS, "IRQ_STATUS"),
+                              (pk.CTRL, "CTRL"), (pk.RING_SIZE, "RING_SIZE"), (pk.RING_HEAD, "RING_HEAD"),
+                              (pk.RING_TAIL, "RING_TAIL"), (pk.STAT_JOBS, "STAT_JOBS")):  # fmt: skip
+            value = await env.read(address)
+            assert value == 0, f"{name} reads {value:#x} after reset"
+
+        # Let the responses to requests made before the reset arrive, then run a clean job
+        for _ in range(400):
+            if env.slave.idle():
+                break
+            await env.cycles(8)
+        assert env.slave.idle(), "responses from before the reset still queued"
+        dut._log.info("%d responses from before the reset taken and ignored", monitor.stale_responses - stale_before)
+        await env.load_tables()
+        job = descriptor(env, layers=5, modulation=1, group_count=2)
+        await env.start_job(job)
+        await env.drain()
+        await env.check_registers()
+        dut._log.info("job %d after reset bit-exact", job.job_id)
+
+    await env.run(body(), 60000)
+
+
+# Throughput
+
+
+async def throughput(dut, det_mode, k, target):
+    env = await start(dut, read_latency=THROUGHPUT_READ_LATENCY)
+    job = descriptor(
+        env, layers=8, modulation=2, det_mode=det_mode, k=k, group_rbs=cpe.MIN_RBS, group_count=THROUGHPUT_GROUPS
+    )
+
+    async def body():
+        first_input = cycle_now()
+        await env.start_job(job)
+        await env.wait_records(1)
+        ends = [env.monitor.status_time(cpe.status_address(job, index)) for index in range(job.group_count)]
+        assert None not in ends, "a status block response was not seen"
+        steady = (ends[-1] - ends[0]) / (job.res * (job.group_count - 1))
+        whole = (ends[-1] - first_input) / (job.res * job.group_count)
+        dut._log.info(
+            "throughput, mode %d, K %d, 8 layers, 64-QAM, %d groups of %d REs, read latency %d: %.3f cycles per RE "
+            "between the first and last status block responses, %.3f from the submit (target %.1f)",
+            det_mode, k, job.group_count, job.res, THROUGHPUT_READ_LATENCY, steady, whole, target,
+        )  # fmt: skip
+        await env.drain()
+        assert steady <= target, f"{steady:.3f} cycles per RE, target {target}"
+
+    await env.run(body(), 4 * int(target) * THROUGHPUT_GROUPS * 48 + 20000)
+
+
+@cocotb.test()
+async def throughput_lmmse(dut):
+    await throughput(dut, FORCE_LMMSE, 8, RE_INTERVAL)
+
+
+@cocotb.test()
+async def throughput_kbest8(dut):
+    await throughput(dut, FORCE_KBEST, 8, RE_INTERVAL)
+
+
+@cocotb.test()
+async def throughput_kbest16(dut):
+    await throughput(dut, FORCE_KBEST, 16, 2 * RE_INTERVAL)
+
+
+# Test list and pytest entry
+
+
+CASES = {
+    "register_map": None,
+    "random_qpsk": None,
+    "random_16qam": None,
+    "random_64qam": None,
+    "singular_channel": None,
+    "sigma_zero": None,
+    "zero_energy_layer": None,
+    "saturated_inputs": None,
+    "identical_peds": None,
+    "kbest_abort_k_change": None,
+    "abort_queued": None,
+    "abort_running_reads_outstanding": None,
+    "completion_after_last_response": None,
+    "read_errors": None,
+    "write_errors": None,
+    "descriptor_read_error": None,
+    "fault_capture_latency": None,
+    "ring_wrap_size_1": None,
+    "ring_wrap_size_256": None,
+    "ring_tail_during_fetch": None,
+    "ring_malformed_descriptor": None,
+    "submit_meets_ring": None,
+    "halted_clear_meets_fetch_error": None,
+    "reset_mid_traffic": None,
+    "throughput_lmmse": None,
+    "throughput_kbest8": None,
+    "throughput_kbest16": None,
+}
+
+
+def sources():
+    listed = ["rtl/pmd_cpe.f"]
+    if (REPO_ROOT / "dv" / "sva" / "pmd_sva.f").is_file():
+        listed.append("dv/sva/pmd_sva.f")
+    return listed + ["dv/tests/top/pmd_top_cpe_tb.sv"]
+
+
+@pytest.mark.parametrize(
+    "testcase",
+    [
+        pytest.param(name, marks=pytest.mark.known_issue(reason=reason)) if reason else name
+        for name, reason in CASES.items()
+    ],
+)
+def test_top_cpe(testcase):
+    pmd_sim.run(
+        toplevel="pmd_top_cpe_tb",
+        sources=sources(),
+        test_module="test_top_cpe",
+        build_name="top_cpe",
+        testcase=testcase,
+    )
