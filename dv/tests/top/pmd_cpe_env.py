@@ -205,7 +205,7 @@ class MemorySlave:
     async def _accept_writes(self):
         while True:
             request = await self.aw.recv()
-            _, address, beats = self._check_request("aw", request)
+            identifier, address, beats = self._check_request("aw", request)
             response = cpe.OKAY
             lines = [address + BEAT_BYTES * beat for beat in range(beats)]
             for beat, line in enumerate(lines):
@@ -221,7 +221,7 @@ class MemorySlave:
                     self.written.add(line)
                 else:
                     response = max(response, error)
-            self.responses.append((cycle_now() + self.write_latency, response))
+            self.responses.append((cycle_now() + self.write_latency, identifier, response))
             if self.hold_lines.intersection(lines):
                 self.hold_responses = True
             if self.hold_responses:
@@ -233,11 +233,11 @@ class MemorySlave:
             while not self.responses:
                 self.response_event.clear()
                 await self.response_event.wait()
-            due, response = self.responses[0]
+            due, identifier, response = self.responses[0]
             while cycle_now() < due:
                 await RisingEdge(self.clock)
             self.responses.popleft()
-            self.b.send_nowait(AxiBTransaction(bid=0, bresp=response))
+            self.b.send_nowait(AxiBTransaction(bid=identifier, bresp=response))
 
 
 # Port monitor
