@@ -564,6 +564,19 @@ class CpeEnv(TopEnv):
             self.errors.append(
                 f"{where}, line {address:#x}: {seen.hex() if seen else 'not written'}, expected {expected[address].hex()}"
             )
+        if wrong:
+            frame = next((frame for frame, lines in regions if wrong[0] in lines), None)
+            if frame is not None:
+                lines = frame["llr_addresses"] + [frame["status_address"]]
+                bursts = [
+                    f"{address:#x} x{beats}"
+                    for _, address, beats in self.monitor.writes
+                    if lines[0] - PAGE <= address <= lines[-1]
+                ]
+                self.log.error(
+                    "group of line %#x: LLR lines %#x to %#x, status block %#x, write bursts %s",
+                    wrong[0], lines[0], lines[-2] if len(lines) > 1 else lines[0], lines[-1], bursts,
+                )  # fmt: skip
         stray = sorted(self.slave.written - set(expected))
         if stray:
             self.errors.append(f"{len(stray)} lines written outside every group, first {stray[0]:#x}")
