@@ -5,7 +5,9 @@ The block is verified against one fixed-point transaction model written from the
 specification by engineers who did not read the RTL. Expected values in every test come
 from that model (``dv/model/pmd_model/fixed.py`` for arithmetic, ``txn.py`` for jobs,
 packets and registers) or from the float64 references in ``reference.py``, never from the
-design. Where the model and the RTL disagreed, the specification decided which was fixed.
+design. The CPE model (``cpe.py``) adds the DMA to the handset rules. It reads every
+group's packets from the memory image and predicts every line that the write engine
+stores. Where the model and the RTL disagreed, the specification decided which was fixed.
 
 Tests run on Verilator through cocotb, with cocotbext-apb and cocotbext-axi at the top.
 Every build compiles the bound checkers (``dv/sva``) with assertions on, starts from
@@ -25,6 +27,9 @@ File                             Checks
                                  orthonormality bound, reciprocal bound, survivor tie order,
                                  LMMSE against float, clamp and saturation rules
 ``dv/tests/top/test_txn.py``     Job rules of the transaction model without a simulator
+``dv/tests/top/test_cpe_txn.py`` DMA rules of the CPE model (``cpe.py``): group geometry, memory
+                                 decoding against the handset packets, ring fetch and wrap,
+                                 halts, bus errors on reads and writes, abort settling
 ================================ ==============================================================
 
 Unit tests
@@ -98,6 +103,70 @@ Case                                     Purpose
 ``kbest_mixed_backpressure``             layers back to back (DR2), detectors alternating under
                                          backpressure (DR1)
 ======================================== ==========================================================
+
+CPE top-level tests
+-------------------
+
+``dv/tests/top/test_top_cpe.py`` drives ``pmd_top_cpe`` through its ports only, with
+cocotbext-apb on APB and a memory on the AXI4 master (``pmd_cpe_env.py``). The memory is
+built on cocotbext-axi's channel models rather than ``AxiRam``, because ``AxiRam`` serves
+one burst at a time. It returns read data a fixed number of cycles after each AR
+handshake, so many bursts can be in flight, throttles all five channels at random,
+answers SLVERR or DECERR for beats inside error ranges and stores no write beat inside
+one, and can hold write responses back. After every case each line that the model
+predicts must be in memory bit for bit, every LLR must be inside its job's clip, and no
+other line may have been written. A port monitor checks every cycle that requests and
+write beats stay offered until taken, that ``wvalid`` stays high inside a burst, that no
+burst is longer than 16 beats or crosses 4 KB, that at most 8 group read bursts, 8 write
+bursts and one descriptor read are in flight, that group reads fall inside the buffers
+of submitted jobs, that a status block is issued only after the write responses of its
+group's LLR bursts, and that ``rready`` and ``bready`` are high out of reset.
+
+=================================== ===============================================================
+Case                                Purpose
+=================================== ===============================================================
+``register_map``                    ID, BUILD, ring register fields and reset values, unmapped
+                                    addresses, completion interrupt
+``random_qpsk``, ``random_16qam``,  Random jobs of 1 to 8 layers, K of 1, 8, 9 and 16, both
+``random_64qam``                    detectors, 2 to 4 RBs, labels, thresholds, gain and clip on
+                                    Kronecker channels, over APB (QPSK) or the ring, with read
+                                    latency 4, 24 or 64 and 30 % throttling on every channel
+``singular_channel``,               Corner cases of the fault table at 8x8, each followed by a
+``sigma_zero``,                     clean 8-layer job
+``zero_energy_layer``,
+``saturated_inputs``
+``identical_peds``                  K-best with every candidate of a level at the same PED
+                                    (orthogonal channel, no received signal)
+``kbest_abort_k_change``            Running K=16 job and the K=8 job behind it aborted while no
+                                    write response returns, then a job with K=4 (DR2, DR9)
+``abort_queued``                    Queued job aborted while reads are held, nothing read for it
+``abort_running_reads_outstanding`` Running job aborted with group reads outstanding at read
+                                    latency 128, no read for it from 4 cycles after the write
+``completion_after_last_response``  No record or interrupt while the last status block's response
+                                    is held, an abort then is not found, and a late error
+                                    response on the last LLR burst gives BUS_ERROR (DR7)
+``read_errors``                     Error responses on a channel buffer and an RE buffer
+``write_errors``                    Error responses on an LLR burst and on a status block
+``descriptor_read_error``           Ring halt, RING_FETCH, RING_HALT cause, the same entry read
+                                    again after HALTED is cleared (DR7)
+``fault_capture_latency``           BUS_ERROR on a read and a write, and RING_FETCH, each
+                                    captured within 2,000 cycles of the error response (DR10)
+``ring_wrap_size_1``,               Ring wrap at both sizes, with placeholders filling the 256
+``ring_wrap_size_256``              entries
+``ring_tail_during_fetch``          RING_TAIL written while a descriptor read is in flight
+``ring_malformed_descriptor``       Misaligned and duplicate-ID descriptors in the ring
+``submit_meets_ring``               An APB submit takes the slot that a ring fetch was started
+                                    for, and the ring descriptor enters after a pop
+``halted_clear_meets_fetch_error``  HALTED cleared at 15 cycles around a failing descriptor read,
+                                    the outcome must change once, from halted to read again
+``reset_mid_traffic``               Reset with read and write bursts outstanding, an APB access in
+                                    the first cycle after it, late responses ignored (DR8)
+``throughput_lmmse``,               Cycles per RE between the first and last status block
+``throughput_kbest8``,              responses of a 16-group job of 2-RB groups at 8 layers and
+``throughput_kbest16``              64-QAM with read latency 64, against 8 (16 for K=16)
+=================================== ===============================================================
+
+``PMD_SOAK`` lengthens the random and throughput cases.
 
 Proofs
 ------
