@@ -67,6 +67,11 @@ Test                    Stimulus and checks
                         4 KB splits, held responses, SLVERR on LLR bursts and status blocks,
                         aborted groups, throttled channels, reset in mid-burst, an access in
                         the first cycle after reset, sustained rate
+``test_dma_read``       CPE only. Ring fetch at sizes 1 and 256 with wrap, RING_TAIL writes
+                        during a fetch, slot and enable changes, a failed descriptor read and
+                        its restart, group reads against memory with throttled AR and R,
+                        read errors, 4 KB splits, sustained rate at read latency 64 and 128,
+                        abort in mid-job, reset in mid-traffic, fault merge order
 ======================= ====================================================================
 
 Top-level tests
