@@ -348,7 +348,8 @@ class CpeModel(txn.Model):
 
         written maps line address to the 16 bytes stored, and acknowledged holds the
         status block addresses whose write response arrived before the ABORT write.
-        Returns the number of groups that left whole.
+        Returns the numbers of groups that left whole, that left ABORTED and that were
+        never read, and the LLR lines of the group closed by the abort.
         """
         job = next(job for job in self.jobs if job.job_id == job_id and getattr(job, "unsettled", False))
         descriptor = job.descriptor
@@ -371,6 +372,7 @@ class CpeModel(txn.Model):
         assert whole >= minimum, f"job {job_id}: {minimum} groups done before the abort, only {whole} left whole"
 
         # Groups closed by the abort
+        closed_lines = 0
         for position in range(whole, len(frames)):
             frame = frames[position]
             group = frame["group"]
@@ -393,6 +395,7 @@ class CpeModel(txn.Model):
                 assert not llr_written, f"{where}: {len(llr_written)} LLR lines after the closed group"
             else:
                 assert llr_written == frame["llr_addresses"][: len(llr_written)], f"{where}: LLR lines not a prefix"
+                closed_lines = len(llr_written)
                 for offset, address in enumerate(llr_written):
                     want = frame["lines"].get(address)
                     seen = written[address]
@@ -404,7 +407,7 @@ class CpeModel(txn.Model):
             frame["lines"] = {address: written[address] for address in llr_written + [frame["status_address"]]}
         job.record = pk.Completion(1, pk.JOB_ABORTED, job_id, sum(g.code != pk.GROUP_OK for g in job.groups)).word()
         job.unsettled = False
-        return whole
+        return whole, count - whole, len(frames) - count, closed_lines
 
     def _drop(self, job, group):
         """Remove a group that was never read from the statistics and the record."""

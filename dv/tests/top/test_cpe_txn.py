@@ -251,7 +251,7 @@ def test_abort_of_a_running_job_settles_from_memory(model):
     acknowledged = {cpe.status_address(descriptor, 0)}
     with pytest.raises(txn.NotModeled):
         model.pop()
-    assert model.settle_abort(1, written, acknowledged) == 1
+    assert model.settle_abort(1, written, acknowledged) == (1, 2, 2, 2)
     codes = [frame["group"].code for frame in model.frames if not frame.get("dropped")]
     assert codes == [0, 2, 2, 0]
     assert records(model)[:1] == [(1, 0, 0)] and pk.parse_completion(model.pop()).code == pk.JOB_ABORTED

@@ -27,6 +27,7 @@ ABORT_REACTION = 4
 FORCE_LMMSE = fixed.DET_LMMSE
 FORCE_KBEST = fixed.DET_KBEST
 AUTO = fixed.DET_AUTO
+ABORT_SUMMARY = "job %d aborted: %d groups whole, %d ABORTED, %d never read, %d LLR lines in the closed group"
 BUILD_VALUE = cpe.NR | cpe.NT_MAX << 4 | pk.SLOTS << 8 | 5 << 12 | 1 << 16
 
 
@@ -371,8 +372,8 @@ async def kbest_abort_k_change(dut):
         await env.wait_records(2)
         await env.cycles(16)
         for job in (running, queued):
-            whole = env.settle_abort(job.job_id)
-            dut._log.info("job %d aborted with %d groups whole", job.job_id, whole)
+            counts = env.settle_abort(job.job_id)
+            dut._log.info(ABORT_SUMMARY, job.job_id, *counts)
 
         clean = descriptor(env, layers=8, modulation=1, det_mode=FORCE_KBEST, k=4, group_count=2)
         await env.start_job(clean, snr_db=15.0)
@@ -425,8 +426,38 @@ async def abort_running_reads_outstanding(dut):
         await env.wait_records(1)
         late = job_reads(env, running, after=env.abort_cycle + ABORT_REACTION)
         assert not late, f"{len(late)} reads of the aborted job issued after it, first at cycle {late[0][0]}"
-        whole = env.settle_abort(running.job_id)
-        dut._log.info("job %d: %d groups whole", running.job_id, whole)
+        counts = env.settle_abort(running.job_id)
+        dut._log.info(ABORT_SUMMARY, running.job_id, *counts)
+        await env.drain()
+        await env.check_registers(exact_first=(pk.FAULT_ABORTED, running.job_id, 0))
+        dut._log.info("job %d after the abort bit-exact", following.job_id)
+
+    await env.run(body(), 40000)
+
+
+@cocotb.test()
+async def abort_while_writing(dut):
+    # Abort once the first group is in memory and the second group's LLR bursts have begun
+    env = await start(dut, write_latency=24)
+
+    async def body():
+        running = descriptor(env, layers=8, modulation=2, group_count=4)
+        await env.start_job(running)
+        following = descriptor(env, layers=3, modulation=0, group_count=2)
+        await env.start_job(following)
+        first_done = cpe.status_address(running, 0)
+        second = cpe.group_base(running, 1)
+        await wait_until(
+            env,
+            lambda: first_done in env.monitor.acknowledged and any(address >= second for _, address, _ in env.monitor.writes),
+            30000,
+            "second group's LLR bursts",
+        )
+        await env.abort(running.job_id, started=True)
+        await env.wait_records(1)
+        counts = env.settle_abort(running.job_id)
+        dut._log.info(ABORT_SUMMARY, running.job_id, *counts)
+        assert counts[0] >= 1, "the group acknowledged before the abort did not stay whole"
         await env.drain()
         await env.check_registers(exact_first=(pk.FAULT_ABORTED, running.job_id, 0))
         dut._log.info("job %d after the abort bit-exact", following.job_id)
@@ -969,6 +1000,7 @@ CASES = {
     "kbest_abort_k_change": None,
     "abort_queued": None,
     "abort_running_reads_outstanding": None,
+    "abort_while_writing": None,
     "completion_after_last_response": None,
     "read_errors": None,
     "write_errors": None,
