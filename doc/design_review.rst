@@ -69,12 +69,12 @@ Architecture review
      - high
      - Status after the group's write responses, completion after the last one, and a
        fetch error halts the ring with its own interrupt cause.
-     - not yet covered (DMA not built)
+     - ``test_top_cpe[completion_after_last_response]`` (no record or interrupt while the last status block's response is held, and a late error on the last LLR burst completes BUS_ERROR), ``[descriptor_read_error]``, ``[write_errors]``, ``[halted_clear_meets_fetch_error]``; status block after its group's LLR responses checked on every write by the port monitor
    * - DR8
      - A soft reset in mid-packet drops a stream handshake and leaves bursts unfinished.
      - high
      - One reset for the whole block, recovery from a stuck job by abort.
-     - ``test_top_hs[reset_mid_traffic]``; ``test_regs`` reset_first_access_and_mid_traffic; ``test_ingest`` reset_mid_packet
+     - ``test_top_hs[reset_mid_traffic]``, ``test_top_cpe[reset_mid_traffic]`` (read and write bursts outstanding); ``test_regs`` reset_first_access_and_mid_traffic; ``test_ingest`` reset_mid_packet
    * - DR9
      - Abort by slot hits a refilled slot, an abort at the last status beat gives two
        outcomes, and a submit that waits for a free slot deadlocks the CPU.
@@ -89,7 +89,7 @@ Architecture review
      - high
      - Every fault is captured when it is detected, with per-code counters and an
        interrupt cause.
-     - ``test_top_hs[fault_capture_latency]`` (handset; the CPE is not built)
+     - ``test_top_hs[fault_capture_latency]``, ``test_top_cpe[fault_capture_latency]`` (BUS_ERROR and RING_FETCH)
    * - DR11
      - Two CORDIC micro-rotations per stage miss the clock, and a chained column step at
        one per stage exceeds the group period.

@@ -18,19 +18,19 @@ time-out fails the test.
 Models
 ------
 
-================================ ==============================================================
-File                             Checks
-================================ ==============================================================
-``dv/tests/model/test_reference.py`` Float references: unitary Q, K-best with a full list equal to
-                                 exhaustive max-log, 38.211 labels, Kronecker correlation
-``dv/tests/model/test_fixed.py`` Fixed-point model: word bounds, QRD against scipy within the
-                                 orthonormality bound, reciprocal bound, survivor tie order,
-                                 LMMSE against float, clamp and saturation rules
-``dv/tests/top/test_txn.py``     Job rules of the transaction model without a simulator
-``dv/tests/top/test_cpe_txn.py`` DMA rules of the CPE model (``cpe.py``): group geometry, memory
-                                 decoding against the handset packets, ring fetch and wrap,
-                                 halts, bus errors on reads and writes, abort settling
-================================ ==============================================================
+====================================== ==============================================================
+File                                   Checks
+====================================== ==============================================================
+``dv/tests/model/test_reference.py``   Float references: unitary Q, K-best with a full list equal to
+                                       exhaustive max-log, 38.211 labels, Kronecker correlation
+``dv/tests/model/test_fixed.py``       Fixed-point model: word bounds, QRD against scipy within the
+                                       orthonormality bound, reciprocal bound, survivor tie order,
+                                       LMMSE against float, clamp and saturation rules
+``dv/tests/top/test_txn.py``           Job rules of the transaction model without a simulator
+``dv/tests/top/test_cpe_txn.py``       DMA rules of the CPE model (``cpe.py``): group geometry, memory
+                                       decoding against the handset packets, ring fetch and wrap,
+                                       halts, bus errors on reads and writes, abort settling
+====================================== ==============================================================
 
 Unit tests
 ----------
@@ -152,6 +152,8 @@ Case                                Purpose
 ``abort_queued``                    Queued job aborted while reads are held, nothing read for it
 ``abort_running_reads_outstanding`` Running job aborted with group reads outstanding at read
                                     latency 128, no read for it from 4 cycles after the write
+``abort_while_writing``             Running job aborted once its first group is in memory and the
+                                    second group's LLR bursts have begun
 ``completion_after_last_response``  No record or interrupt while the last status block's response
                                     is held, an abort then is not found, and a late error
                                     response on the last LLR burst gives BUS_ERROR (DR7)
@@ -176,7 +178,28 @@ Case                                Purpose
 ``throughput_kbest16``              64-QAM with read latency 64, against 8 (16 for K=16)
 =================================== ===============================================================
 
-``PMD_SOAK`` lengthens the random and throughput cases.
+``PMD_SOAK`` lengthens the random and throughput cases. An aborted running job is
+checked against the Abort rules from what it wrote, because which of its groups were read
+and which left whole depends on timing: groups whose status block response came before
+the ABORT write must be whole, then at most one group closed with a prefix of its LLR lines,
+then lone ABORTED status blocks, and nothing for groups that were never read.
+
+The CPE figures below were measured by ``make test`` (``test_top_cpe``) on the default seed.
+The throughput jobs have 16 groups of 2 RBs at 8 layers and 64-QAM, and read latency 64.
+
+==================================================== ================================== ======== ========
+Quantity                                             Case                               Target   Measured
+==================================================== ================================== ======== ========
+Cycles per RE, LMMSE                                 ``throughput_lmmse``               8        8.000
+Cycles per RE, K-best K=8                            ``throughput_kbest8``              8        7.994
+Cycles per RE, K-best K=16                           ``throughput_kbest16``             16       15.983
+Cycles from a read error response to its capture     ``fault_capture_latency``          2,000    4
+Cycles from a write error response to its capture    ``fault_capture_latency``          2,000    3
+Cycles from a descriptor read error to RING_FETCH    ``fault_capture_latency``          2,000    9
+==================================================== ================================== ======== ========
+
+The CPE file takes about 5 minutes on one worker once its build exists, and the build of
+``pmd_top_cpe`` takes about 7 minutes.
 
 Proofs
 ------
