@@ -198,7 +198,7 @@ Cycles from a write error response to its capture    ``fault_capture_latency``  
 Cycles from a descriptor read error to RING_FETCH    ``fault_capture_latency``          2,000    9
 ==================================================== ================================== ======== ========
 
-The CPE file takes about 5 minutes on one worker once its build exists, and the build of
+The CPE file takes about 4 minutes on one worker once its build exists, and the build of
 ``pmd_top_cpe`` takes about 7 minutes.
 
 Proofs

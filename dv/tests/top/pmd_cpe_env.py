@@ -162,8 +162,9 @@ class MemorySlave:
             problems.append("crosses a 4 KB boundary")
         if fields["size"] != 4 or fields["burst"] != INCR:
             problems.append(f"size {fields['size']}, burst {fields['burst']}")
-        if (fields["lock"], fields["cache"], fields["prot"], fields["qos"]) != (0, CACHE_MODIFIABLE, 0, 0):
-            problems.append(f"lock, cache, prot, qos {fields['lock']}, {fields['cache']}, {fields['prot']}, {fields['qos']}")
+        attributes = tuple(fields[name] for name in ("lock", "cache", "prot", "qos"))
+        if attributes != (0, CACHE_MODIFIABLE, 0, 0):
+            problems.append(f"lock, cache, prot, qos {attributes}")
         if kind == "aw" and fields["id"] != 0:
             problems.append(f"ID {fields['id']}")
         if kind == "ar" and fields["id"] not in (READ_ID_DATA, READ_ID_RING):
@@ -214,7 +215,8 @@ class MemorySlave:
                 if int(data.wstrb) != 0xFFFF:
                     self.errors.append(f"cycle {cycle_now()}: W beat at {line:#x} with strobes {int(data.wstrb):#x}")
                 if int(data.wlast) != (beat == beats - 1):
-                    self.errors.append(f"cycle {cycle_now()}: W beat {beat} of {beats} at {line:#x} has wlast {int(data.wlast)}")
+                    where = f"cycle {cycle_now()}: W beat {beat} of {beats} at {line:#x}"
+                    self.errors.append(f"{where} has wlast {int(data.wlast)}")
                 error = in_ranges(self.write_errors, line)
                 if error is None:
                     self.memory.write(line, int(data.wdata).to_bytes(BEAT_BYTES, "little"))
@@ -523,7 +525,9 @@ class CpeEnv(TopEnv):
             address for cycle, address, beats, _ in self.monitor.responses if cycle <= self.abort_cycle
         }
         job = next(job for job in self.model.jobs if job.job_id == job_id and job.aborted)
-        addresses = [address for frame, lines in self.model.regions() if frame["group"] in job.groups for address in lines]
+        addresses = [
+            address for frame, lines in self.model.regions() if frame["group"] in job.groups for address in lines
+        ]
         written = {address: self.memory.lines[address] for address in addresses if address in self.slave.written}
         return self.model.settle_abort(job_id, written, acknowledged)
 
@@ -561,9 +565,8 @@ class CpeEnv(TopEnv):
             frame = next((frame for frame, lines in regions if address in lines), None)
             where = f"job {frame['job_id']} group {frame['group_index']}" if frame else "no group"
             seen = self.memory.lines.get(address) if address in self.slave.written else None
-            self.errors.append(
-                f"{where}, line {address:#x}: {seen.hex() if seen else 'not written'}, expected {expected[address].hex()}"
-            )
+            shown = seen.hex() if seen else "not written"
+            self.errors.append(f"{where}, line {address:#x}: {shown}, expected {expected[address].hex()}")
         if wrong:
             frame = next((frame for frame, lines in regions if wrong[0] in lines), None)
             if frame is not None:

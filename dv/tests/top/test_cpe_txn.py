@@ -191,7 +191,8 @@ def test_write_error_on_llrs_keeps_the_status_fields(model):
     assert failing not in lines
     status, original = status_at(lines, descriptor, 0), status_at(reference, descriptor, 0)
     assert status.code == pk.GROUP_BUS_ERROR
-    assert (status.flags, status.exponent, status.llr_sat_count) == (original.flags, original.exponent, original.llr_sat_count)
+    kept = (status.flags, status.exponent, status.llr_sat_count)
+    assert kept == (original.flags, original.exponent, original.llr_sat_count)
     assert records(model) == [(1, pk.JOB_BUS_ERROR, 1)]
     assert model.stats["lmmse"] == 1 and model.stats["res_all"] == 2 * descriptor.res
 

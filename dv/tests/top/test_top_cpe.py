@@ -151,7 +151,8 @@ async def random_jobs(dut, modulation, via):
             snr = float(rng.choice([0.0, 10.0, 20.0, 30.0]))
             correlation = str(rng.choice(["uncorrelated", "moderate", "high"]))
             await env.start_job(job, via=via, snr_db=snr, correlation=correlation)
-            kinds = "".join("K" if frame["group"].kbest else "L" for frame in env.model.frames if frame["job_id"] == job.job_id)
+            frames = [frame for frame in env.model.frames if frame["job_id"] == job.job_id]
+            kinds = "".join("K" if frame["group"].kbest else "L" for frame in frames)
             dut._log.info(
                 "job %d via %s: id %d, %d layers, modulation %d, %d x %d REs, %s at %.0f dB, mode %d, K %d, "
                 "bank %d, gain %d, clip %d, detectors %s",
@@ -447,12 +448,11 @@ async def abort_while_writing(dut):
         await env.start_job(following)
         first_done = cpe.status_address(running, 0)
         second = cpe.group_base(running, 1)
-        await wait_until(
-            env,
-            lambda: first_done in env.monitor.acknowledged and any(address >= second for _, address, _ in env.monitor.writes),
-            30000,
-            "second group's LLR bursts",
-        )
+        def second_begun():
+            begun = any(address >= second for _, address, _ in env.monitor.writes)
+            return begun and first_done in env.monitor.acknowledged
+
+        await wait_until(env, second_begun, 30000, "second group's LLR bursts")
         await env.abort(running.job_id, started=True)
         await env.wait_records(1)
         counts = env.settle_abort(running.job_id)
@@ -880,7 +880,8 @@ async def reset_mid_traffic(dut):
         await wait_until(env, lambda: monitor.writes_waiting, 30000, "writes in flight")
         reading = descriptor(env, layers=8, modulation=2, group_count=6)
         await env.start_job(reading)
-        await wait_until(env, lambda: monitor.reads_in_flight and monitor.writes_waiting, 2000, "reads and writes in flight")
+        both = lambda: monitor.reads_in_flight and monitor.writes_waiting  # noqa: E731
+        await wait_until(env, both, 2000, "reads and writes in flight")
         await FallingEdge(dut.clk)
         reads, writes = len(monitor.reads_in_flight), len(monitor.writes_waiting)
         dut._log.info("reset with %d read and %d write bursts outstanding", reads, writes)
