@@ -306,7 +306,6 @@ LLR output section of the interface specification gives. It has three units that
 a table of four group entries. An entry is opened by a group's first beat and freed when
 the group retires, so at most four groups are between the core and the job queue.
 
-=========================== ============================================================
 Module                      Role
 =========================== ============================================================
 ``pmd_dma_write_pack``      Job table, pairing of LLR beats into 128-bit words, group
@@ -343,3 +342,4 @@ pulse.
 With 64-cycle write responses and whole groups of 8 layers, 64-QAM and 2 RBs sent at one
 beat per cycle, no beat waits except the job's last status beat (``sustained_rate`` in
 ``test_dma_write.py``).
+=======
