@@ -10,6 +10,17 @@ GROUPS = 24
 RES = 12
 GAIN = 256
 CLIP = 127
+K = 8
+
+# Operating points where most LLRs of the configuration stay inside the clip
+CONFIGURATIONS = [
+    ("lmmse", 0, 12.0),
+    ("lmmse", 1, 28.0),
+    ("lmmse", 2, 26.0),
+    ("kbest", 0, 10.0),
+    ("kbest", 1, 20.0),
+    ("kbest", 2, 24.0),
+]
 
 
 def _draw(rng, bits, snr_db):
@@ -26,11 +37,15 @@ def _quantize(values):
     return np.clip(np.rint(values * INPUT_SCALE), -32768, 32767).astype(np.int64)
 
 
-@pytest.mark.parametrize("detector, snr_db", [("lmmse", 28.0), ("kbest", 20.0)])
-def test_llr_scale_matches_float(detector, snr_db):
+@pytest.mark.parametrize(
+    "detector, modulation, snr_db",
+    CONFIGURATIONS,
+    ids=[f"{detector}-{('qpsk', '16qam', '64qam')[modulation]}" for detector, modulation, _ in CONFIGURATIONS],
+)
+def test_llr_scale_matches_float(detector, modulation, snr_db):
     """Unsaturated LLRs of both detectors follow the float max-log LLRs with slope one (DR3)."""
     rng = np.random.default_rng(11)
-    modulation, bits = 1, 4
+    bits = fixed.BITS[modulation]
     matrices, received, sigma2 = _draw(rng, bits, snr_db)
     sigma_field = int(round(np.sqrt(sigma2) * INPUT_SCALE * 16))
 
@@ -42,7 +57,7 @@ def test_llr_scale_matches_float(detector, snr_db):
         expected = reference.lmmse_llr(h / INPUT_SCALE, y / INPUT_SCALE, float_sigma2, bits)
         det_mode = fixed.DET_LMMSE
     else:
-        expected = reference.kbest_llr(h / INPUT_SCALE, y / INPUT_SCALE, float_sigma2, bits, 8)
+        expected = reference.kbest_llr(h / INPUT_SCALE, y / INPUT_SCALE, float_sigma2, bits, K)
         det_mode = fixed.DET_KBEST
 
     fixed_llr = np.empty_like(expected)
@@ -50,7 +65,7 @@ def test_llr_scale_matches_float(detector, snr_db):
         out = fixed.detect_group(
             h[group].real.astype(np.int64), h[group].imag.astype(np.int64),
             y[group].real.astype(np.int64), y[group].imag.astype(np.int64),
-            sigma_field, modulation, k=8, det_mode=det_mode, gain=GAIN, clip=CLIP,
+            sigma_field, modulation, k=K, det_mode=det_mode, gain=GAIN, clip=CLIP,
         )  # fmt: skip
         fixed_llr[group] = out["llr"].reshape(RES, 4, bits)
 
@@ -60,6 +75,6 @@ def test_llr_scale_matches_float(detector, snr_db):
     x, f = expected[usable], fixed_llr[usable]
     slope = float(np.dot(f, x) / np.dot(x, x))
     agree = float(np.mean(np.sign(f) == np.sign(x)))
-    print(f"{detector}: {usable.sum()} LLRs, slope {slope:.4f}, sign agreement {agree:.4f}")
+    print(f"{detector}, {bits} bits, {snr_db:.0f} dB: {usable.sum()} LLRs, slope {slope:.4f}, sign agreement {agree:.4f}")
     assert abs(slope - 1.0) < 0.05, f"{detector} LLR scale {slope:.4f} against the float model"
     assert agree > 0.99, f"{detector} LLR signs agree on only {agree:.4f}"
