@@ -6,6 +6,7 @@ dv/sva/pmd_kbest_checker.sv
 dv/sva/pmd_kbest_sorter_checker.sv
 dv/sva/pmd_list_llr_checker.sv
 dv/sva/pmd_lmmse_llr_checker.sv
+dv/sva/pmd_meet_checker.sv
 dv/sva/pmd_mve_checker.sv
 dv/sva/pmd_pack_checker.sv
 dv/sva/pmd_qrd_checker.sv
@@ -23,6 +24,7 @@ dv/sva/pmd_kbest_bind.sv
 dv/sva/pmd_kbest_sorter_bind.sv
 dv/sva/pmd_list_llr_bind.sv
 dv/sva/pmd_lmmse_llr_bind.sv
+dv/sva/pmd_meet_bind.sv
 dv/sva/pmd_mve_bind.sv
 dv/sva/pmd_pack_bind.sv
 dv/sva/pmd_qrd_bind.sv
