@@ -119,6 +119,10 @@ class Model:
     def fault_keys(self):
         return {fault.key() for fault in self.faults}
 
+    def set_count(self, code, value):
+        """A FAULT_COUNT write and the increments around it left the counter at value."""
+        self.counts[code] = [value, value]
+
     def clear_faults(self):
         """Firmware cleared the capture register and every counter."""
         self.faults = []
@@ -163,19 +167,24 @@ class Model:
         return {"done": 1, "found": 0, "job_id": job_id}
 
     def abort_started(self, job_id):
-        """ABORT of a job that ingest has started and whose packets have all been taken.
+        """ABORT of a job that ingest has started.
 
-        Which of its groups are still held in the block depends on timing, so its frames
-        are held back from comparison until settle_abort is given the frames seen.
+        Ingest ends the job's input at once, so the groups read so far are detected
+        here, and packets of the job that the model still queues are dropped without a
+        fault. The block may instead take some of them as STRAY, which the caller counts
+        with stray_faults. Which groups are still held in the block depends on timing,
+        so the job's frames are held back from comparison until settle_abort is given
+        the frames seen.
         """
         job = next((job for job in self.held() if job.job_id == job_id and not job.placeholder), None)
         if job is None or not job.started:
             raise NotModeled(f"job {job_id} is not a started job")
         if not job.input_done:
-            queued = [pk.parse_header(words[0]) for stream in self.streams.values() for words in stream.packets]
-            if job.groups or any(header.job_id == job_id for header in queued):
-                raise NotModeled(f"abort of job {job_id} while its input is partly read")
+            for stream in self.streams.values():
+                kept = [words for words in stream.packets if pk.parse_header(words[0]).job_id != job_id]
+                stream.packets = collections.deque(kept)
             job.input_done = True
+            self._detect(job)
         job.aborted = True
         job.completion_code = pk.JOB_ABORTED
         self._fault(pk.FAULT_ABORTED, job_id, 0)
@@ -183,28 +192,38 @@ class Model:
             if frame["group"] in job.groups:
                 frame["settled"] = False
         if job.record is not None:
-            bad = sum(group.code != pk.GROUP_OK for group in job.groups)
-            job.record = pk.Completion(1, pk.JOB_ABORTED, job_id, bad).word()
-        self._push_records()
+            self._rewrite_record(job)
+        self.advance()
         return {"done": 1, "found": 1, "job_id": job_id}
 
-    def settle_abort(self, job_id, seen, whole_allowed):
+    def stray_faults(self, job_id, group_indices, certain):
+        """PKT_STRAY faults of packets of an aborted job that the model dropped silently.
+
+        certain of them are STRAY for sure, and the others may instead have been read
+        before the abort acted.
+        """
+        for index, group_index in enumerate(group_indices):
+            self._fault(pk.FAULT_PKT_STRAY, job_id, group_index, int(index < certain), 1)
+
+    def settle_abort(self, job_id, seen, whole, most=None):
         """Check the frames seen for an aborted started job and take them as expected.
 
         seen holds one list of (data, user, last) beats per frame not yet compared, and
-        whole_allowed counts those whose status beat left by the cycle of the ABORT write.
-        Every group the job holds must come out in order: those whole groups as
-        predicted, then at most one group closed with its data beats so far, then
-        one-beat ABORTED status frames.
+        whole counts those whose status beat was offered before the abort acted. Those
+        leave as predicted. The rest of the groups that held a context follow in order:
+        at most one group closed with its data beats so far, then one-beat ABORTED
+        status frames. Groups beyond them were never handed a context, and most bounds
+        their number from what ingest had read. Returns the number of whole groups.
         """
         job = next(job for job in self.jobs if job.job_id == job_id and job.aborted)
         predicted = [frame for frame in self.frames if frame["group"] in job.groups and not frame.get("settled", True)]
-        assert len(seen) == len(predicted), f"job {job_id}: {len(seen)} frames, {len(predicted)} groups held"
-        position = 0
-        while position < whole_allowed and seen[position] == predicted[position]["beats"]:
-            position += 1
-        assert position == whole_allowed, f"job {job_id}: group {position} left before the abort and differs"
-        for index in range(position, len(seen)):
+        limit = len(predicted) if most is None else min(most, len(predicted))
+        assert whole <= len(seen) <= limit, (
+            f"job {job_id}: {len(seen)} frames, expected {whole} to {limit} ({len(predicted)} groups read by the model)"
+        )
+        for index in range(whole):
+            assert seen[index] == predicted[index]["beats"], f"job {job_id}: group {index} left before the abort and differs"
+        for index in range(whole, len(seen)):
             frame, want = seen[index], predicted[index]
             status = pk.parse_status(frame[-1][0])
             where = f"job {job_id} frame {index}"
@@ -214,25 +233,56 @@ class Model:
             assert fields == (pk.GROUP_ABORTED, job_id, want["group_index"]), (
                 f"{where}: status {status}, expected ABORTED for group {want['group_index']}"
             )
+            assert status.word() == pk.Status(pk.GROUP_ABORTED, 0, job_id, want["group_index"], 0, 0, 0).word(), (
+                f"{where}: ABORTED status beat carries flags, exponent or counts: {status}"
+            )
             assert status.reserved == 0, f"{where}: reserved status bits set"
             data = frame[:-1]
-            if index > position:
+            if index > whole:
                 assert not data, f"{where}: {len(data)} data beats after the closed group"
             else:
                 assert data == want["beats"][: len(data)], f"{where}: closed group's data beats differ"
+
+        # Take the aborted groups as seen
         for index, frame in enumerate(seen):
             group = predicted[index]["group"]
-            if index >= position:
-                if group.code == pk.GROUP_OK:
-                    self.stats["kbest" if group.kbest else "lmmse"] -= 1
-                    self.stats["res_ok"] -= job.descriptor.res
+            if index >= whole:
+                self._uncount(job, group)
                 group.code = pk.GROUP_ABORTED
                 group.status = pk.parse_status(frame[-1][0])
             predicted[index]["beats"] = list(frame)
             predicted[index]["settled"] = True
+
+        # Drop the groups that never held a context
+        for frame in predicted[len(seen) :]:
+            group = frame["group"]
+            self._uncount(job, group)
+            self.stats["res_all"] -= job.descriptor.res
+            job.groups = [other for other in job.groups if other is not group]
+            self.frames = [other for other in self.frames if other is not frame]
+        self._rewrite_record(job)
+        return whole
+
+    def _rewrite_record(self, job):
+        """Replace a pushed record of an aborted job with its final code and count."""
         bad = sum(group.code != pk.GROUP_OK for group in job.groups)
-        job.record = pk.Completion(1, pk.JOB_ABORTED, job_id, bad).word()
-        return position
+        record = pk.Completion(1, pk.JOB_ABORTED, job.job_id, bad).word()
+        if job.record in self.records:
+            self.records[self.records.index(job.record)] = record
+        job.record = record
+
+    def _uncount(self, job, group):
+        """Take back what a predicted OK group added to the statistics, and refuse a
+        group whose faults would then depend on how far it got."""
+        group_faults = {pk.FAULT_SIGMA_ZERO, pk.FAULT_RANK_DEFICIENT, pk.FAULT_ZERO_LAYER, pk.FAULT_INPUT_SAT}
+        if any(
+            fault.code in group_faults and (fault.job_id, fault.group_index) == (job.job_id, group.group_index)
+            for fault in self.faults
+        ):
+            raise NotModeled(f"aborted group {group.group_index} of job {job.job_id} raised a group fault")
+        if group.code == pk.GROUP_OK:
+            self.stats["kbest" if group.kbest else "lmmse"] -= 1
+            self.stats["res_ok"] -= job.descriptor.res
 
     def pop(self):
         """COMPLETION read. Returns the record expected once it has been pushed."""

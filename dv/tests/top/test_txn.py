@@ -174,3 +174,82 @@ def test_abort_not_found_cases(model):
     assert model.abort(2)["found"] == 0, "an ID held only by a placeholder"
     assert model.abort(3)["found"] == 1
     assert model.abort(3)["found"] == 0, "a job already aborted"
+
+
+def frame_beats(model, job_id):
+    return [frame["beats"] for frame in model.frames if frame["job_id"] == job_id]
+
+
+def aborted_beat(job_id, group_index):
+    return (pk.Status(pk.GROUP_ABORTED, 0, job_id, group_index, 0, 0, 0).word(), 1, 1)
+
+
+def test_abort_of_a_partly_read_job(model):
+    running, following = job(1, group_count=4), job(2)
+    model.submit(running.words())
+    model.submit(following.words())
+    send_group(model, running, 0)
+    send_group(model, running, 1)
+    send_group(model, running, 2, skip=("re",))
+    assert codes(model) == [], "groups detected before the job's input ended"
+    assert model.abort_started(1)["found"] == 1
+    assert [group for _, group, _ in codes(model)] == [0, 1], "groups read before the abort are not held"
+    assert model.count_range(pk.FAULT_PKT_STRAY) == (0, 0), "a packet of the job queued at the abort was counted"
+
+    # Later packets of the job are stray, and the job behind runs
+    send_group(model, running, 3)
+    send_group(model, following, 0)
+    send_group(model, following, 1)
+    assert model.count_range(pk.FAULT_PKT_STRAY) == (2, 2)
+    assert [job_id for job_id, *_ in codes(model)] == [1, 1, 2, 2]
+
+    # Group 0 left whole, group 1 was closed, and nothing else of the job is held
+    predicted = frame_beats(model, 1)
+    seen = [predicted[0], predicted[1][:2] + [aborted_beat(1, 1)]]
+    assert model.settle_abort(1, seen, 1, most=2) == 1
+    assert records(model)[0] == (1, pk.JOB_ABORTED, 1)
+    assert model.stats["res_all"] == 4 * running.res
+
+
+def test_abort_drops_groups_never_given_a_context(model):
+    running = job(1, group_count=3)
+    model.submit(running.words())
+    for index in range(3):
+        send_group(model, running, index)
+    model.abort_started(1)
+    before = dict(model.stats)
+    model.settle_abort(1, [[aborted_beat(1, 0)]], 0, most=2)
+    assert [group for _, group, _ in codes(model)] == [0]
+    assert records(model) == [(1, pk.JOB_ABORTED, 1)]
+    assert model.stats["res_all"] == before["res_all"] - 2 * running.res
+    assert model.stats["lmmse"] == before["lmmse"] - 3
+
+
+@pytest.mark.parametrize("case", ["too many", "whole differs", "flags", "data after the closed group", "out of order"])
+def test_abort_outcomes_outside_the_rules(model, case):
+    running = job(1, group_count=3)
+    model.submit(running.words())
+    for index in range(3):
+        send_group(model, running, index)
+    model.abort_started(1)
+    predicted = frame_beats(model, 1)
+    seen = [predicted[0], [aborted_beat(1, 1)], [aborted_beat(1, 2)]]
+    most, whole = 3, 1
+    if case == "too many":
+        most = 2
+    elif case == "whole differs":
+        seen[0] = [(predicted[0][0][0] ^ 1, 0, 0)] + predicted[0][1:]
+    elif case == "flags":
+        seen[1] = [(aborted_beat(1, 1)[0] | 1 << 8, 1, 1)]
+    elif case == "data after the closed group":
+        seen[2] = [predicted[2][0], aborted_beat(1, 2)]
+    else:
+        seen[1], seen[2] = seen[2], seen[1]
+    with pytest.raises(AssertionError):
+        model.settle_abort(1, seen, whole, most)
+
+
+def test_stray_faults_of_an_aborted_job(model):
+    model.stray_faults(5, [3, 3, 2], certain=2)
+    assert model.count_range(pk.FAULT_PKT_STRAY) == (2, 3)
+    assert (pk.FAULT_PKT_STRAY, 5, 2) in model.fault_keys()
