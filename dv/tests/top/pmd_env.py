@@ -75,6 +75,162 @@ def random_labels(rng, bits):
     return axis_label, bit_map
 
 
+# Cycle-exact APB and port records
+
+
+class ApbCycles:
+    """APB accesses placed on chosen cycles, beside the cocotbext-apb master.
+
+    Cycle n is the clock period that ends with the rising edge at which cycle_now()
+    reads n, so an access whose access phase is cycle n completes at that edge. The
+    signals are driven at falling edges, and the master must be idle meanwhile.
+    """
+
+    def __init__(self, dut, master):
+        self.dut = dut
+        self.master = master
+
+    async def access(self, address, value=None, strobe=0xF, at=None):
+        """One write (value given) or read with its access phase in cycle at, or as soon
+        as possible. Returns (cycle, prdata, pslverr)."""
+        return (await self.sequence([(address, value, strobe)], at))[0]
+
+    async def sequence(self, requests, at=None):
+        """Back-to-back accesses of (address, value, strobe), value None for a read, the
+        first with its access phase in cycle at. Returns (cycle, prdata, pslverr) of each."""
+        dut = self.dut
+        assert self.master.idle, "APB master busy"
+        await FallingEdge(dut.clk)
+        setup = cycle_now() if at is None else at - 1
+        assert setup >= cycle_now(), f"APB access for cycle {at} asked in cycle {cycle_now()}"
+        while cycle_now() < setup:
+            await FallingEdge(dut.clk)
+        results = []
+        for address, value, strobe in requests:
+            # Setup phase, then access phase
+            write = value is not None
+            dut.paddr.value = address
+            dut.pwrite.value = int(write)
+            dut.pwdata.value = (value or 0) & 0xFFFFFFFF
+            dut.pstrb.value = strobe if write else 0
+            dut.pprot.value = 0
+            dut.psel.value = 1
+            dut.penable.value = 0
+            await FallingEdge(dut.clk)
+            dut.penable.value = 1
+            await ReadOnly()
+            cycle = cycle_now()
+            ready, data, error = (int(getattr(dut, name).value) for name in ("pready", "prdata", "pslverr"))
+            assert ready, f"APB access to {address:#05x} in cycle {cycle} waited"
+            results.append((cycle, data, error))
+            await FallingEdge(dut.clk)
+
+        # Release the bus after the last completing edge
+        dut.psel.value = 0
+        dut.penable.value = 0
+        dut.pwrite.value = 0
+        return results
+
+
+class PortRecord:
+    """Every stream handshake and LLR offer by cycle, sampled at falling edges, and the
+    events of the requests-that-meet checker."""
+
+    HITS = (
+        "push_pop",
+        "push_empty_read",
+        "threshold_write",
+        "label_write",
+        "cause_clear",
+        "count_write",
+        "two_faults",
+        "abort_contexts_full",
+    )
+
+    def __init__(self, dut, frame_base):
+        self.dut = dut
+        self.frame_base = frame_base
+        self.checker = dut.u_top.u_core.u_meet_checker
+        self.clear()
+        cocotb.start_soon(self._run())
+
+    def clear(self):
+        self.beats = {"ch": [], "re": []}
+        self.packets = {"ch": [], "re": []}
+        self.frames = []
+        self.partial = []
+        self.offer = None
+        self.hits = []
+        self.allocations = []
+        self.pushes = []
+        self.selects = []
+        self.params = []
+        self.faults = []
+
+    async def _run(self):
+        # Sample after the testbench's own writes of the falling edge have settled
+        dut, checker = self.dut, self.checker
+        while True:
+            await FallingEdge(dut.clk)
+            await ReadOnly()
+            cycle = cycle_now()
+            if not int(dut.rst_n.value):
+                self.partial, self.offer = [], None
+                continue
+
+            # Input streams
+            for name in ("ch", "re"):
+                if int(getattr(dut, f"{name}_tvalid").value) and int(getattr(dut, f"{name}_tready").value):
+                    word = int(getattr(dut, f"{name}_tdata").value)
+                    last = int(getattr(dut, f"{name}_tlast").value)
+                    packets = self.packets[name]
+                    if not packets or packets[-1]["end"] is not None:
+                        packets.append({"header": pk.parse_header(word), "start": cycle, "end": None})
+                    self.beats[name].append(cycle)
+                    if last:
+                        packets[-1]["end"] = cycle
+
+            # LLR stream, with the cycle each beat was first offered
+            if int(dut.llr_tvalid.value):
+                if self.offer is None:
+                    self.offer = cycle
+                if int(dut.llr_tready.value):
+                    beat = (int(dut.llr_tdata.value), int(dut.llr_tuser.value), int(dut.llr_tlast.value))
+                    self.partial.append({"offered": self.offer, "taken": cycle, "beat": beat})
+                    self.offer = None
+                    if beat[2]:
+                        self.frames.append(self.partial)
+                        self.partial = []
+
+            # Checker events
+            hit = int(checker.hit.value)
+            if hit:
+                self.hits.append((cycle, [name for bit, name in enumerate(self.HITS) if hit >> bit & 1]))
+            if int(checker.info_valid.value):
+                self.allocations.append((cycle, int(checker.info_job_id.value), int(checker.info_group_index.value)))
+            if int(checker.completion_push.value):
+                self.pushes.append(cycle)
+            if int(checker.select_valid.value) and int(checker.select_ready.value):
+                self.selects.append(cycle)
+            if int(checker.param_valid.value):
+                self.params.append(cycle)
+            fault = int(checker.fault_valid.value)
+            if fault:
+                self.faults.append((cycle, fault))
+
+    def hit_cycles(self, name):
+        return [cycle for cycle, names in self.hits if name in names]
+
+    def packet(self, stream, job_id, group_index):
+        for packet in self.packets[stream]:
+            if (packet["header"].job_id, packet["header"].group_index) == (job_id, group_index):
+                return packet
+        return None
+
+    def contexts_held(self):
+        return int(self.checker.contexts_held.value)
+
+
 # Environment
 
 
@@ -102,6 +258,8 @@ class TopEnv:
             logging.getLogger(f"cocotb.{dut._name}.{name}").setLevel(logging.WARNING)
         self.apb = ApbMaster(ApbBus.from_entity(dut), dut.clk)
         self.apb.return_int = True
+        self.apb_cycles = ApbCycles(dut, self.apb)
+        self.ports = None
         self.sources = {
             name: AxiStreamSource(
                 AxiStreamBus.from_prefix(dut, name), dut.clk, dut.rst_n, reset_active_level=False, byte_size=64
@@ -122,6 +280,8 @@ class TopEnv:
         self.frame_times = []
         self.next_id = 1
         self.abort_cycle = 0
+        self.holding = False
+        self.violations = []
         cocotb.start_soon(self._collect())
         cocotb.start_soon(self._check_llr_protocol())
 
@@ -157,11 +317,17 @@ class TopEnv:
         self.received = []
         self.compared = 0
         self.frame_times = []
+        if self.ports is not None:
+            self.ports.clear()
+            self.ports.frame_base = 0
 
     async def run(self, body, cycles):
-        """Await body under a cycle watchdog; running past it fails the test."""
+        """Await body under a cycle watchdog; running past it fails the test, and so does
+        a rule violation that was noted to let the rest of the test run."""
         try:
-            return await with_timeout(body, cycles * PERIOD_NS, "ns")
+            result = await with_timeout(body, cycles * PERIOD_NS, "ns")
+            assert not self.violations, f"{len(self.violations)} violations; first: {self.violations[0]}"
+            return result
         except SimTimeoutError:
             raise AssertionError(
                 f"watchdog: no finish within {cycles} cycles; {len(self.received)} frames received, "
@@ -202,13 +368,15 @@ class TopEnv:
         await self.write(pk.JOB_SUBMIT, 1, error=refused)
         return refused
 
-    async def abort(self, job_id, started=False):
+    async def abort(self, job_id, started=False, at=None):
+        """Write ABORT, in cycle at when given, and check ABORT_STATUS against the model.
+        The write's cycle is kept in abort_cycle."""
         expected = self.model.abort_started(job_id) if started else self.model.abort(job_id)
         for frame in self.model.frames[: self.compared]:
             frame["settled"] = True
         self.log.info("ABORT of job %d, expecting FOUND %d", job_id, expected["found"])
-        await self.write(pk.ABORT, job_id)
-        self.abort_cycle = cycle_now() + 1
+        self.abort_cycle, _, error = await self.apb_cycles.access(pk.ABORT, job_id, at=at)
+        assert not error, "ABORT write returned PSLVERR"
         status = pk.parse_abort_status(await self.read(pk.ABORT_STATUS))
         assert status == expected, f"ABORT_STATUS {status}, expected {expected}"
         return status
@@ -243,6 +411,55 @@ class TopEnv:
         while self.model.slots_in_use() >= pk.SLOTS:
             if not await self.pop_available():
                 await self.cycles(poll)
+
+    # Cycle-exact output and input control
+
+    async def hold_status(self, job_id, group_index, limit=20000):
+        """Hold llr_tready low from the cycle the status beat of a group is first
+        offered. Returns that cycle. The sink must have no pause generator."""
+        dut = self.dut
+        for _ in range(limit):
+            await FallingEdge(dut.clk)
+            if not (int(dut.llr_tvalid.value) and int(dut.llr_tuser.value)):
+                continue
+            status = pk.parse_status(int(dut.llr_tdata.value))
+            if (status.job_id, status.group_index) == (job_id, group_index):
+                self.hold_output()
+                return cycle_now()
+        raise AssertionError(f"status beat of job {job_id} group {group_index} not offered in {limit} cycles")
+
+    def hold_output(self):
+        """Drive llr_tready low from now on, overriding the sink, until release_output."""
+        self.sink.pause = True
+        self.holding = True
+        self.dut.llr_tready.value = 0
+        cocotb.start_soon(self._hold_ready())
+
+    async def _hold_ready(self):
+        while self.holding:
+            self.dut.llr_tready.value = 0
+            await FallingEdge(self.dut.clk)
+
+    async def release_output(self, at=None):
+        """Raise llr_tready in cycle at, or now, so that a held beat is taken at the end
+        of that cycle. Returns the cycle."""
+        await FallingEdge(self.dut.clk)
+        if at is not None:
+            assert at >= cycle_now(), f"release for cycle {at} asked in cycle {cycle_now()}"
+            while cycle_now() < at:
+                await FallingEdge(self.dut.clk)
+        self.holding = False
+        self.dut.llr_tready.value = 1
+        self.sink.pause = False
+        return cycle_now()
+
+    async def release_input(self, stream, at):
+        """Let a paused source present its next beat from the cycle after at."""
+        await FallingEdge(self.dut.clk)
+        assert at >= cycle_now(), f"input release for cycle {at} asked in cycle {cycle_now()}"
+        while cycle_now() < at:
+            await FallingEdge(self.dut.clk)
+        self.sources[stream].pause = False
 
     # Streams
 
@@ -315,17 +532,46 @@ class TopEnv:
             self.errors.append(where + ": " + describe_mismatch(seen, expected["beats"]))
             self.log.error("%s", self.errors[-1])
 
-    def unsettled_frames(self, job_id):
-        """Beats and end cycles of the received frames not yet compared whose status beat
-        names job_id."""
-        frames, ends = [], []
-        for index in range(self.compared, len(self.received)):
-            frame = self.received[index]
-            if pk.parse_status(frame.tdata[-1]).job_id != job_id:
-                continue
-            frames.append(list(zip(frame.tdata, frame.tuser, [0] * (len(frame.tdata) - 1) + [1])))
-            ends.append(self.frame_times[index][1])
-        return frames, ends
+    def watch_ports(self):
+        """Record every handshake and LLR offer from now on, with the checker's events.
+        Call it between frames."""
+        assert self.ports is None, "ports already watched"
+        self.ports = PortRecord(self.dut, len(self.received))
+        return self.ports
+
+    def settle_abort(self, job_id, most=None):
+        """Check the frames of an aborted started job against the abort rules.
+
+        The abort acts in the second cycle after the ABORT write. A group whose status
+        beat was offered before then leaves whole, and every later frame of the job is
+        ABORTED, with data beats only from before then. most bounds the number of the
+        job's frames. Returns (whole, aborted).
+        """
+        act = self.abort_cycle + 2
+        first = self.compared - self.ports.frame_base
+        frames = [
+            frame
+            for frame in self.ports.frames[first:]
+            if pk.parse_status(frame[-1]["beat"][0]).job_id == job_id
+        ]
+        whole = sum(frame[-1]["offered"] < act for frame in frames)
+        for index, frame in enumerate(frames):
+            status = pk.parse_status(frame[-1]["beat"][0])
+            self.log.info(
+                "job %d group %d: %s, %d beats, status offered in cycle %d, taken in cycle %d, data beats offered %s",
+                job_id, status.group_index, "whole" if index < whole else "closed", len(frame),
+                frame[-1]["offered"], frame[-1]["taken"], [beat["offered"] for beat in frame[:-1]][-4:],
+            )  # fmt: skip
+            late = [beat["offered"] for beat in frame[:-1] if beat["offered"] >= act]
+            if index >= whole and late:
+                self.violations.append(
+                    f"job {job_id} group {status.group_index}: data beats first offered in cycles {late}, at or after "
+                    f"the abort acted in cycle {act} (ABORT written in cycle {self.abort_cycle})"
+                )
+                self.log.error("%s", self.violations[-1])
+        assert all(frame[-1]["offered"] < act for frame in frames[:whole]), "whole groups out of order"
+        self.model.settle_abort(job_id, [[beat["beat"] for beat in frame] for frame in frames], whole, most)
+        return whole, len(frames) - whole
 
     async def wait_frames(self, count=None):
         """Wait until the model's frames (or count of them) have arrived."""

@@ -1,5 +1,6 @@
 """Handset top-level tests"""
 
+import copy
 import os
 from pathlib import Path
 
@@ -10,7 +11,7 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 from cocotbext.axi import AxiStreamFrame
 
 import pmd_sim
-from pmd_env import TopEnv, cycle_now, draw_job, random_labels
+from pmd_env import TopEnv, cycle_now, describe_mismatch, draw_job, random_labels
 from pmd_model import fixed
 from pmd_model import packets as pk
 
@@ -499,6 +500,7 @@ async def abort_running(dut):
 
     async def body():
         env.watch_inputs()
+        env.watch_ports()
         env.sink.pause = True
         running = descriptor(env, layers=4, modulation=2, group_count=6)
         await env.start_job(running)
@@ -517,19 +519,12 @@ async def abort_running(dut):
         groups_in = env.packets_in["re"]
         dut._log.info("%d groups in, %d out, aborting job %d", groups_in, len(env.received), running.job_id)
         await env.abort(running.job_id, started=True)
+        dut._log.info("ABORT write completed in cycle %d", env.abort_cycle)
         env.set_pauses(output_busy=0.3)
         await env.wait_records(1)
         await env.cycles(16)
-        seen, ends = env.unsettled_frames(running.job_id)
-        dut._log.info("ABORT write completed at cycle %d", env.abort_cycle)
-        for frame, end in zip(seen, ends):
-            status = pk.parse_status(frame[-1][0])
-            dut._log.info(
-                "group %d: status code %d, %d beats, last at cycle %d", status.group_index, status.code, len(frame), end
-            )
-        ended = sum(end <= env.abort_cycle for end in ends)
-        whole = env.model.settle_abort(running.job_id, seen, ended)
-        dut._log.info("job %d aborted: %d groups whole, %d closed ABORTED", running.job_id, whole, len(seen) - whole)
+        whole, aborted = env.settle_abort(running.job_id)
+        dut._log.info("job %d aborted: %d groups whole, %d closed ABORTED", running.job_id, whole, aborted)
 
         # The job behind runs as if nothing happened
         env.send_job(queued, queued_groups)
@@ -541,12 +536,236 @@ async def abort_running(dut):
 
 
 @cocotb.test()
+async def abort_status_held(dut):
+    """Abort while an OK status beat of the job, not its last, is offered and held."""
+    env = await start(dut)
+
+    async def body():
+        env.watch_ports()
+        running = descriptor(env, layers=2, modulation=1, group_count=4)
+        queued = descriptor(env, layers=3, modulation=0, group_count=2)
+        await env.start_job(running)
+        queued_groups = draw_job(env.rng, queued)
+        await env.submit(queued)
+
+        # Hold the status beat of group 1 and abort while it waits
+        offered = await env.hold_status(running.job_id, 1)
+        await env.abort(running.job_id, started=True)
+        act = env.abort_cycle + 2
+        released = await env.release_output(at=act + 8)
+        dut._log.info(
+            "status beat of group 1 offered in cycle %d and held, ABORT written in cycle %d, acting in cycle %d, "
+            "released in cycle %d", offered, env.abort_cycle, act, released,
+        )  # fmt: skip
+        assert offered < env.abort_cycle, "status beat not on offer when the ABORT write completed"
+        await env.wait_records(1)
+        await env.cycles(16)
+        whole, aborted = env.settle_abort(running.job_id)
+        statuses = [frame["group"].status for frame in env.model.frames if frame["job_id"] == running.job_id]
+        assert statuses[1].code == pk.GROUP_OK, f"held status beat of group 1 left as {statuses[1]}"
+        dut._log.info("held OK status beat left unchanged, %d groups whole, %d ABORTED", whole, aborted)
+
+        env.send_job(queued, queued_groups)
+        await env.drain()
+        await env.check_registers(exact_first=(pk.FAULT_ABORTED, running.job_id, 0))
+
+    await env.run(body(), 20000)
+
+
+def stray_range(env, job_id, act, groups):
+    """PKT_STRAY faults of the job's packets once the abort acted: (group indices,
+    certain count). A header taken after the abort acted is STRAY. One taken before it
+    may still sit in the two-beat input buffer, so it may be STRAY too."""
+    certain, possible = [], []
+    for stream in ("ch", "re"):
+        taken = [cycle for cycle in env.ports.beats[stream] if cycle <= act]
+        recent = set(taken[-2:])
+        for group_index in groups:
+            packet = env.ports.packet(stream, job_id, group_index)
+            assert packet is not None and packet["end"] is not None, f"{stream} packet of group {group_index} not taken"
+            if packet["start"] > act:
+                certain.append(group_index)
+            elif packet["start"] in recent:
+                possible.append(group_index)
+    return certain + possible, len(certain)
+
+
+def read_by(ports, stream, job_id, group_index, cycle):
+    packet = ports.packet(stream, job_id, group_index)
+    return packet is not None and packet["end"] is not None and packet["end"] <= cycle
+
+
+def check_allocations(env, job_id, act, frames):
+    """Every group of the job that got a context sends exactly one status beat. After the
+    abort acted, only the group in hand, read whole by then, may still get one."""
+    ports = env.ports
+    allocations = [(cycle, group) for cycle, job, group in ports.allocations if job == job_id]
+    late = [group for cycle, group in allocations if cycle > act]
+    full = ports.hit_cycles("abort_contexts_full")
+    env.dut._log.info(
+        "job %d: contexts allocated in cycles %s, %d after the abort acted, contexts full at the abort: %s",
+        job_id, [cycle for cycle, _ in allocations][-3:], len(late), bool(full),
+    )  # fmt: skip
+    assert len(allocations) == frames, f"job {job_id}: {len(allocations)} contexts allocated, {frames} status beats"
+    assert len(late) <= 1, f"job {job_id}: groups {late} got a context after the abort"
+    for group in late:
+        assert read_by(ports, "ch", job_id, group, act) and read_by(ports, "re", job_id, group, act), (
+            f"job {job_id}: group {group} got a context after the abort but was not read whole by then"
+        )
+
+
+async def abort_partial(env, point):
+    """Abort a job whose input ingest has partly read, at one point of its input."""
+    dut = env.dut
+    ports = env.ports
+    running = descriptor(env, layers=4, modulation=1, group_rbs=1, group_count=4)
+    following = descriptor(env, layers=2, modulation=2, group_count=2)
+    running_groups = draw_job(env.rng, running)
+    following_groups = draw_job(env.rng, following)
+    await env.submit(running)
+    await env.submit(following)
+    job_id = running.job_id
+
+    # Place the abort
+    if point == "between groups":
+        for index in (0, 1):
+            env.send_group(job_id, index, running_groups[index])
+        while any(ports.packet(name, job_id, 1) is None or ports.packet(name, job_id, 1)["end"] is None
+                  for name in ("ch", "re")):  # fmt: skip
+            await FallingEdge(dut.clk)
+        await env.cycles(40)
+        await env.abort(job_id, started=True)
+        for index in (2, 3):
+            env.send_group(job_id, index, running_groups[index])
+        sent_before = [0, 1]
+    else:
+        stream = "ch" if point == "channel packet" else "re"
+        env.send_job(running, running_groups)
+        while ports.packet(stream, job_id, 2) is None:
+            await FallingEdge(dut.clk)
+        await env.abort(job_id, started=True, at=ports.packet(stream, job_id, 2)["start"] + 4)
+        sent_before = list(range(running.group_count))
+    act = env.abort_cycle + 2
+    env.send_job(following, following_groups)
+
+    # Show where the abort acted
+    await env.wait_records(1)
+    while not all(read_by(ports, name, job_id, index, cycle_now()) for name in ("ch", "re") for index in sent_before):
+        await FallingEdge(dut.clk)
+    spans = {
+        name: [(ports.packet(name, job_id, index)["start"], ports.packet(name, job_id, index)["end"]) for index in sent_before]
+        for name in ("ch", "re")
+    }
+    dut._log.info("%s: ABORT written in cycle %d, acting in cycle %d, packets of job %d by group %s",
+                  point, env.abort_cycle, act, job_id, spans)  # fmt: skip
+    inside = {
+        name: [index for index, (first, last) in zip(sent_before, spans[name]) if first < act < last] for name in spans
+    }
+    if point == "channel packet":
+        assert inside["ch"] == [2], f"abort acted in cycle {act}, not inside channel packet 2: {spans['ch']}"
+    elif point == "RE packet":
+        assert inside["re"] == [2], f"abort acted in cycle {act}, not inside RE packet 2: {spans['re']}"
+    else:
+        assert not inside["ch"] and not inside["re"], f"abort acted in cycle {act} inside a packet: {spans}"
+
+    # Check the job's frames against the allowed outcomes
+    await env.cycles(16)
+    read = sum(read_by(ports, "ch", job_id, index, act) and read_by(ports, "re", job_id, index, act) for index in sent_before)
+    whole, aborted = env.settle_abort(job_id, most=read)
+    check_allocations(env, job_id, act, whole + aborted)
+    groups, certain = stray_range(env, job_id, act, sent_before)
+    env.model.stray_faults(job_id, groups, certain)
+    dut._log.info(
+        "%s: %d groups read, %d whole, %d ABORTED, PKT_STRAY from groups %s (%d certain)",
+        point, read, whole, aborted, groups, certain,
+    )  # fmt: skip
+
+    # The job behind runs as if nothing happened
+    await env.drain()
+    await env.check_registers(exact_first=(pk.FAULT_ABORTED, job_id, 0))
+    await env.clear_faults()
+    dut._log.info("%s: job %d after the abort bit-exact", point, following.job_id)
+
+
+@cocotb.test()
+async def abort_partial_input(dut):
+    env = await start(dut)
+
+    async def body():
+        env.watch_ports()
+        for point in ("channel packet", "RE packet", "between groups"):
+            await abort_partial(env, point)
+
+    await env.run(body(), 40000)
+
+
+@cocotb.test()
+async def abort_context_wait(dut):
+    """Abort while every context is held and a read group waits for one."""
+    env = await start(dut)
+
+    async def body():
+        ports = env.watch_ports()
+        running = descriptor(env, layers=1, modulation=0, group_rbs=1, group_count=40)
+        following = descriptor(env, layers=2, modulation=1, group_count=2)
+        env.hold_output()
+        await env.start_job(running)
+        following_groups = draw_job(env.rng, following)
+        await env.submit(following)
+        job_id = running.job_id
+
+        # Wait until the input stalls
+        quiet, seen = 0, 0
+        while quiet < 200:
+            await FallingEdge(dut.clk)
+            taken = len(ports.beats["ch"]) + len(ports.beats["re"])
+            quiet = 0 if taken != seen else quiet + 1
+            seen = taken
+        allocated = len([group for _, job, group in ports.allocations if job == job_id])
+        waiting = ports.packet("ch", job_id, allocated)
+        dut._log.info(
+            "input stalled: %d contexts held, %d of job %d allocated, channel packet of group %d %s",
+            ports.contexts_held(), allocated, job_id, allocated,
+            "taken whole" if waiting and waiting["end"] is not None else "not taken whole",
+        )  # fmt: skip
+        assert ports.contexts_held() == pk.CONTEXTS, f"input stalled with {ports.contexts_held()} contexts held"
+        assert waiting is not None and waiting["end"] is not None, f"no group waits for a context after {allocated}"
+
+        # Abort, then let the output go
+        await env.abort(job_id, started=True)
+        act = env.abort_cycle + 2
+        await env.release_output(at=act + 20)
+        full = ports.hit_cycles("abort_contexts_full")
+        dut._log.info("ABORT written in cycle %d, contexts full when ingest aborted in cycles %s", env.abort_cycle, full)
+        assert full, "the abort did not reach ingest while every context was held"
+        await env.wait_records(1)
+        await env.cycles(16)
+
+        # Check the frames, then the job behind
+        sent = list(range(running.group_count))
+        read = sum(read_by(ports, "ch", job_id, index, act) and read_by(ports, "re", job_id, index, act) for index in sent)
+        whole, aborted = env.settle_abort(job_id, most=read)
+        check_allocations(env, job_id, act, whole + aborted)
+        env.send_job(following, following_groups)
+        while not all(read_by(ports, name, job_id, index, cycle_now()) for name in ("ch", "re") for index in sent):
+            await FallingEdge(dut.clk)
+        groups, certain = stray_range(env, job_id, act, sent)
+        env.model.stray_faults(job_id, groups, certain)
+        dut._log.info("%d groups read, %d whole, %d ABORTED, %d packets STRAY", read, whole, aborted, len(groups))
+        await env.drain()
+        await env.check_registers(exact_first=(pk.FAULT_ABORTED, job_id, 0))
+
+    await env.run(body(), 40000)
+
+
+@cocotb.test()
 async def abort_all_then_clean(dut):
     # Abort a running K-best job and the job behind it, then change K
     env = await start(dut, input_busy=0.1)
 
     async def body():
         env.watch_inputs()
+        env.watch_ports()
         env.sink.pause = True
         running = descriptor(env, modulation=2, det_mode=FORCE_KBEST, k=16, group_count=5)
         await env.start_job(running)
@@ -568,10 +787,8 @@ async def abort_all_then_clean(dut):
         env.set_pauses(output_busy=0.3)
         await env.wait_records(2)
         await env.cycles(16)
-        seen, ends = env.unsettled_frames(running.job_id)
-        ended = sum(end <= env.abort_cycle for end in ends)
-        whole = env.model.settle_abort(running.job_id, seen, ended)
-        dut._log.info("job %d aborted: %d groups whole, %d closed ABORTED", running.job_id, whole, len(seen) - whole)
+        whole, aborted = env.settle_abort(running.job_id)
+        dut._log.info("job %d aborted: %d groups whole, %d closed ABORTED", running.job_id, whole, aborted)
 
         # A clean job with another K runs as if nothing happened
         clean = descriptor(env, modulation=1, det_mode=FORCE_KBEST, k=4, group_count=3)
@@ -601,6 +818,395 @@ async def abort_started_idle(dut):
         await env.drain()
         await env.check_registers()
         dut._log.info("job %d aborted with nothing read, job %d bit-exact", idle.job_id, clean.job_id)
+
+    await env.run(body(), 20000)
+
+
+# Requests that meet
+
+
+def hit_at(env, name, cycle):
+    """Fail unless the checker saw the collision in exactly the aimed cycle."""
+    cycles = env.ports.hit_cycles(name)
+    env.dut._log.info("%s: aimed at cycle %d, checker saw it in cycles %s", name, cycle, cycles)
+    assert cycle in cycles, f"{name} not hit in cycle {cycle}, seen in cycles {cycles}"
+
+
+async def wait_event(env, events, after, what, limit=5000):
+    """First cycle at or after after among the event cycles that events() lists."""
+    for _ in range(limit):
+        found = [cycle for cycle in events() if cycle >= after]
+        if found:
+            return found[0]
+        await FallingEdge(env.dut.clk)
+    raise AssertionError(f"no {what} within {limit} cycles of cycle {after}")
+
+
+async def stage(env, job):
+    """Write staging words 0 to 3 of a descriptor. Returns the image."""
+    image = job.words()
+    for index in range(4):
+        await env.write(pk.JOB_WORD + 4 * index, image[index])
+    return image
+
+
+@cocotb.test()
+async def meet_completion_push_pop(dut):
+    env = await start(dut)
+
+    async def body():
+        ports = env.watch_ports()
+
+        async def held_job():
+            job = descriptor(env, layers=2, group_count=1)
+            await env.start_job(job)
+            await env.hold_status(job.job_id, 0)
+            return job
+
+        # Measure the push after the last status beat handshake
+        await held_job()
+        released = await env.release_output()
+        delay = await wait_event(env, lambda: ports.pushes, released, "completion push") - released
+        dut._log.info("record pushed %d cycles after the last status beat handshake", delay)
+
+        # Pop the first record in the cycle the second is pushed
+        await held_job()
+        release = cycle_now() + 4
+        cocotb.start_soon(env.release_output(at=release))
+        cycle, record, _ = await env.apb_cycles.access(pk.COMPLETION, at=release + delay)
+        want = env.model.pop()
+        assert record == want, f"completion {pk.parse_completion(record)}, expected {pk.parse_completion(want)}"
+        hit_at(env, "push_pop", cycle)
+        level = await env.read(pk.COMPLETION_LEVEL)
+        assert level == 1, f"COMPLETION_LEVEL {level} after a push and a pop in one cycle"
+        await env.pop_available()
+
+        # Read the empty FIFO in the cycle a record is pushed
+        await held_job()
+        release = cycle_now() + 4
+        cocotb.start_soon(env.release_output(at=release))
+        cycle, record, _ = await env.apb_cycles.access(pk.COMPLETION, at=release + delay)
+        assert record == 0, f"read of the empty FIFO returned {pk.parse_completion(record)}"
+        hit_at(env, "push_empty_read", cycle)
+        level = await env.read(pk.COMPLETION_LEVEL)
+        assert level == 1, f"COMPLETION_LEVEL {level} after a push during a read of the empty FIFO"
+        await env.drain()
+        await env.check_registers()
+        dut._log.info("both collisions hit, every record returned once and in order")
+
+    await env.run(body(), 20000)
+
+
+async def table_race(env, kind):
+    """Write a table entry in the cycle a lone group reads it, and accept the LLRs of the old
+    or the new table only."""
+    dut = env.dut
+    ports = env.ports
+    if kind == "threshold":
+        fields = {"layers": 4, "modulation": 1, "det_mode": AUTO, "bank": 0, "k": 8}
+        events = ports.selects
+    else:
+        fields = {"layers": 4, "modulation": 1, "det_mode": FORCE_LMMSE, "bank": 1}
+        events = ports.params
+
+    # Measure the read after the end of the channel packet
+    probe = descriptor(env, group_count=1, **fields)
+    await env.start_job(probe)
+    await env.drain()
+    end = ports.packet("ch", probe.job_id, 0)["end"]
+    delay = [cycle for cycle in events if cycle > end][0] - end
+    dut._log.info("%s read %d cycles after the channel packet's last beat", kind, delay)
+
+    # Prepare the group and the new table word
+    job = descriptor(env, group_count=1, **fields)
+    group = draw_job(env.rng, job)[0]
+    bank, modulation = job.bank, job.modulation
+    if kind == "threshold":
+        norm = fixed.normalize(group[0], group[1], job.sigma, modulation)
+        decomposition = fixed.qrd(norm["hc_re"], norm["hc_im"], norm["sigma_e"], job.layers, pk.NR)
+        choice = fixed.select(np.diagonal(decomposition["r_re"]), norm["sigma_e"], modulation, AUTO,
+                              np.array(env.model.thresholds[(bank, modulation)]))  # fmt: skip
+        row = list(env.model.thresholds[(bank, modulation)])
+        word = int(choice["bucket"]) // 4
+        row[4 * word : 4 * word + 4] = [0] * 4
+        address = pk.threshold_address(bank, modulation) + 4 * word
+        value = pk.threshold_words(row)[word]
+    else:
+        axis_word, map_word = env.model.labels[(bank, modulation)]
+        axis_label, bit_map = fixed.unpack_labels(axis_word, map_word, modulation)
+        axis_word, map_word = pk.label_words(axis_label, bit_map[::-1])
+        address, value = pk.label_address(bank, modulation) + 4, map_word
+
+    # Predict the group with either table
+    await env.submit(job)
+    other = copy.deepcopy(env.model)
+    if kind == "threshold":
+        other.write_threshold(bank, modulation, row)
+    else:
+        other.write_labels(bank, modulation, axis_word, map_word)
+    channel = pk.channel_packet(job.job_id, 0, *group[:2])
+    received = pk.re_packet(job.job_id, 0, *group[2:])
+    for model in (env.model, other):
+        model.send("ch", channel)
+        model.send("re", received)
+    env.sources["ch"].send_nowait(AxiStreamFrame(channel))
+    env.sources["re"].send_nowait(AxiStreamFrame(received))
+    index = len(env.model.frames) - 1
+    old, new = env.model.frames[index], other.frames[index]
+    assert old["beats"] != new["beats"], f"{kind}: old and new tables give the same LLRs"
+    old["settled"] = False
+
+    # Write the table in the cycle the group reads it
+    def channel_end():
+        packet = ports.packet("ch", job.job_id, 0)
+        return [packet["end"]] if packet and packet["end"] is not None else []
+
+    end = await wait_event(env, channel_end, 0, "channel packet")
+    cycle, _, error = await env.apb_cycles.access(address, value, at=end + delay)
+    assert not error
+    hit_at(env, f"{kind}_write", cycle)
+
+    # Accept exactly the old or the new table's frame
+    while len(env.received) <= index:
+        await FallingEdge(dut.clk)
+    received_frame = env.received[index]
+    seen = list(zip(received_frame.tdata, received_frame.tuser, [0] * (len(received_frame.tdata) - 1) + [1]))
+    if seen == new["beats"]:
+        env.model = other
+        used = "new"
+    else:
+        assert seen == old["beats"], f"{kind} race: " + describe_mismatch(seen, old["beats"]) + ", and not the new table's"
+        old["settled"] = True
+        if kind == "threshold":
+            env.model.write_threshold(bank, modulation, row)
+        else:
+            env.model.write_labels(bank, modulation, axis_word, map_word)
+        used = "old"
+    await env.drain()
+    await env.check_registers()
+    dut._log.info("%s written in the cycle of the read: the group used the %s table", kind, used)
+
+
+@cocotb.test()
+async def meet_table_write(dut):
+    env = await start(dut)
+
+    async def body():
+        env.watch_ports()
+        await table_race(env, "threshold")
+        await table_race(env, "label")
+
+    await env.run(body(), 20000)
+
+
+async def stray_at(env, cycle):
+    """Send a stray channel packet that the paused source presents after cycle."""
+    env.sources["ch"].pause = True
+    env.send("ch", pk.channel_packet(99, 7, np.ones((pk.NR, 2), dtype=np.int64), np.zeros((pk.NR, 2), dtype=np.int64)))
+    await env.release_input("ch", cycle)
+
+
+async def stray_delay(env):
+    """Cycles from the release of a stray packet to its fault at the ingest fault port."""
+    release = cycle_now() + 4
+    await stray_at(env, release)
+    fault = await wait_event(env, lambda: [cycle for cycle, bits in env.ports.faults if bits & 2], release, "PKT_STRAY")
+    env.dut._log.info("PKT_STRAY raised %d cycles after the stray packet was released", fault - release)
+    return fault - release
+
+
+async def start_holder(env):
+    """Submit a job that ingest starts and that gets no packet until the end."""
+    holder = descriptor(env, layers=2, group_count=1)
+    groups = draw_job(env.rng, holder)
+    await env.submit(holder)
+    return holder, groups
+
+
+@cocotb.test()
+async def meet_irq_cause(dut):
+    env = await start(dut)
+
+    async def body():
+        env.watch_ports()
+        await env.write(pk.IRQ_ENABLE, pk.IRQ_FAULT)
+        holder, groups = await start_holder(env)
+        delay = await stray_delay(env)
+        await env.write(pk.IRQ_CLEAR, pk.IRQ_FAULT)
+        assert not await env.read(pk.IRQ_STATUS) & pk.IRQ_FAULT, "IRQ_CLEAR alone leaves the FAULT cause set"
+
+        # Clear the FAULT cause in the cycle a fault sets it
+        release = cycle_now() + 4
+        cocotb.start_soon(stray_at(env, release))
+        cycle, _, _ = await env.apb_cycles.access(pk.IRQ_CLEAR, pk.IRQ_FAULT, at=release + delay)
+        hit_at(env, "cause_clear", cycle)
+        status = await env.read(pk.IRQ_STATUS)
+        assert status & pk.IRQ_FAULT, f"IRQ_STATUS {status:#x}: FAULT cleared by a clear in the cycle it was set"
+        await env.cycles(2)
+        assert int(dut.irq.value) == 1, "irq low with the FAULT cause set and enabled"
+
+        env.send_job(holder, groups)
+        await env.drain()
+        await env.check_registers()
+
+    await env.run(body(), 20000)
+
+
+@cocotb.test()
+async def meet_fault_counter(dut):
+    env = await start(dut)
+
+    async def body():
+        env.watch_ports()
+        holder, groups = await start_holder(env)
+        delay = await stray_delay(env)
+        address = pk.fault_count_address(pk.FAULT_PKT_STRAY)
+
+        # Write the counter a cycle before, in and a cycle after the increment
+        for offset, expected in ((-1, 1), (0, 0), (1, 0)):
+            await env.write(address, 0)
+            release = cycle_now() + 4
+            cocotb.start_soon(stray_at(env, release))
+            cycle, _, _ = await env.apb_cycles.access(address, 0, at=release + delay + offset)
+            await env.cycles(4)
+            count = await env.read(address)
+            dut._log.info("FAULT_COUNT PKT_STRAY written %+d cycles from the fault: reads %d", offset, count)
+            if offset == 0:
+                hit_at(env, "count_write", cycle)
+            assert count == expected, f"counter written {offset:+d} cycles from its increment reads {count}, expected {expected}"
+            env.model.set_count(pk.FAULT_PKT_STRAY, count)
+
+        env.send_job(holder, groups)
+        await env.drain()
+        await env.check_registers()
+
+    await env.run(body(), 20000)
+
+
+@cocotb.test()
+async def meet_two_faults(dut):
+    env = await start(dut)
+
+    async def body():
+        ports = env.watch_ports()
+        holder, groups = await start_holder(env)
+        stray = await stray_delay(env)
+
+        # Measure the DESC_FIELD fault after the submit
+        bad = descriptor(env, clip=0)
+        image = await stage(env, bad)
+        cycle, _, _ = await env.apb_cycles.access(pk.JOB_SUBMIT, 1)
+        env.model.submit(image)
+        submit = await wait_event(env, lambda: [fault for fault, bits in ports.faults if bits & 1], cycle, "DESC_FIELD")
+        submit -= cycle
+        dut._log.info("DESC_FIELD raised %d cycles after the submit", submit)
+        await env.clear_faults()
+
+        # Raise both in one cycle
+        second = descriptor(env, layers=0)
+        image = await stage(env, second)
+        release = cycle_now() + 6 + max(0, submit - stray)
+        cocotb.start_soon(stray_at(env, release))
+        cycle, _, _ = await env.apb_cycles.access(pk.JOB_SUBMIT, 1, at=release + stray - submit)
+        env.model.submit(image)
+        await env.cycles(8)
+        hit_at(env, "two_faults", release + stray)
+
+        env.send_job(holder, groups)
+        await env.drain()
+        await env.check_registers(exact_first=(pk.FAULT_DESC_FIELD, second.job_id, 0))
+        dut._log.info("DESC_FIELD and PKT_STRAY in one cycle: both counted, DESC_FIELD captured")
+
+    await env.run(body(), 20000)
+
+
+@cocotb.test()
+async def meet_duplicate_id(dut):
+    env = await start(dut)
+
+    async def submit_at(job, at=None):
+        image = await stage(env, job)
+        cycle, _, error = await env.apb_cycles.access(pk.JOB_SUBMIT, 1, at=at)
+        refused = env.model.submit(image)
+        assert bool(error) == refused
+        slots = (await env.read(pk.STATUS) >> 4) & 7
+        dut._log.info("job ID %d submitted in cycle %d, %d slots in use", job.job_id, cycle, slots)
+        return cycle
+
+    async def body():
+        # A running job's ID
+        running = descriptor(env, group_count=2)
+        await env.start_job(running)
+        await submit_at(descriptor(env, job_id=running.job_id, layers=2))
+
+        # The ID of a job whose record waits in the FIFO
+        await env.wait_frames()
+        await env.wait_records(2)
+        await submit_at(descriptor(env, job_id=running.job_id, modulation=0))
+        await env.wait_records(3)
+
+        # Submit the ID two cycles after a pop, with another holder left and with none
+        record = await env.read(pk.COMPLETION)
+        assert record == env.model.pop()
+        for holders in (1, 0):
+            if not holders:
+                await env.wait_records(2)
+                record = await env.read(pk.COMPLETION)
+                assert record == env.model.pop()
+            again = descriptor(env, job_id=running.job_id, layers=3, modulation=2, group_count=1)
+            image = await stage(env, again)
+            (pop, record, _), (submit, _, error) = await env.apb_cycles.sequence(
+                [(pk.COMPLETION, None, 0), (pk.JOB_SUBMIT, 1, 0xF)]
+            )
+            assert record == env.model.pop(), f"completion {pk.parse_completion(record)}"
+            refused = env.model.submit(image)
+            assert bool(error) == refused
+            rejected = env.model.jobs[-1].placeholder
+            dut._log.info(
+                "record popped in cycle %d, job ID %d submitted in cycle %d with %d other holders: %s",
+                pop, again.job_id, submit, holders, "rejected" if rejected else "taken",
+            )  # fmt: skip
+            assert submit == pop + 2
+            assert rejected == bool(holders), "the model does not follow the holders of the ID"
+        env.send_job(again, draw_job(env.rng, again))
+        await env.drain()
+        await env.check_registers()
+        assert env.model.count_range(pk.FAULT_DESC_DUP_ID) == (3, 3)
+
+    await env.run(body(), 20000)
+
+
+@cocotb.test()
+async def meet_abort_last_status(dut):
+    env = await start(dut)
+
+    async def body():
+        ports = env.watch_ports()
+
+        # Abort while the job's last status beat is offered
+        job = descriptor(env, group_count=2)
+        await env.start_job(job)
+        offered = await env.hold_status(job.job_id, 1)
+        await env.abort(job.job_id)
+        released = await env.release_output(at=env.abort_cycle + 4)
+        dut._log.info("last status beat offered in cycle %d, ABORT in cycle %d, beat taken in cycle %d",
+                      offered, env.abort_cycle, released)  # fmt: skip
+        assert offered < env.abort_cycle < released
+        await env.drain()
+
+        # Abort in the cycle of the last status beat handshake
+        job = descriptor(env, layers=3, modulation=0, group_count=2)
+        await env.start_job(job)
+        await env.hold_status(job.job_id, 1)
+        handshake = cycle_now() + 4
+        cocotb.start_soon(env.release_output(at=handshake))
+        await env.abort(job.job_id, at=handshake)
+        await env.wait_frames()
+        taken = ports.frames[-1][-1]["taken"]
+        dut._log.info("ABORT in cycle %d, last status beat taken in cycle %d", env.abort_cycle, taken)
+        assert taken == env.abort_cycle == handshake
+        await env.drain()
+        await env.check_registers()
 
     await env.run(body(), 20000)
 
@@ -1149,6 +1755,11 @@ async def kbest_mixed_backpressure(dut):
 
 # Test list and pytest entry
 
+QUEUED_DATA_BEAT = (
+    "after an abort of a running job acts, the packer still sends the data beat queued behind the offered "
+    "beat, so an aborted group carries a data beat first offered after the abort acted"
+)
+
 
 CASES = {
     "register_map": None,
@@ -1168,9 +1779,19 @@ CASES = {
     "duplicate_job_id": None,
     "queued_job_aborted": None,
     "queued_job_rejected": None,
-    "abort_running": None,
+    "abort_running": QUEUED_DATA_BEAT,
+    "abort_status_held": QUEUED_DATA_BEAT,
+    "abort_partial_input": None,
+    "abort_context_wait": QUEUED_DATA_BEAT,
     "abort_started_idle": None,
-    "abort_all_then_clean": None,
+    "abort_all_then_clean": QUEUED_DATA_BEAT,
+    "meet_completion_push_pop": None,
+    "meet_table_write": None,
+    "meet_irq_cause": None,
+    "meet_fault_counter": None,
+    "meet_two_faults": None,
+    "meet_duplicate_id": None,
+    "meet_abort_last_status": None,
     "fault_capture_latency": None,
     "fault_capture_abort": None,
     "reset_mid_traffic": None,
