@@ -16,16 +16,20 @@ time-out fails the test.
 Models
 ------
 
-================================ ==============================================================
-File                             Checks
-================================ ==============================================================
-``dv/tests/model/test_reference.py`` Float references: unitary Q, K-best with a full list equal to
-                                 exhaustive max-log, 38.211 labels, Kronecker correlation
-``dv/tests/model/test_fixed.py`` Fixed-point model: word bounds, QRD against scipy within the
-                                 orthonormality bound, reciprocal bound, survivor tie order,
-                                 LMMSE against float, clamp and saturation rules
-``dv/tests/top/test_txn.py``     Job rules of the transaction model without a simulator
-================================ ==============================================================
+===================================== ============================================================
+File                                  Checks
+===================================== ============================================================
+``dv/tests/model/test_reference.py``  Float references: unitary Q, K-best with a full list equal
+                                      to exhaustive max-log, 38.211 labels, Kronecker correlation
+``dv/tests/model/test_fixed.py``      Fixed-point model: word bounds, QRD against scipy within the
+                                      orthonormality bound, reciprocal bound, survivor tie order,
+                                      LMMSE against float, clamp and saturation rules
+``dv/tests/model/test_llr_scale.py``  Slope and sign agreement of the unclipped fixed-point LLRs
+                                      against the float max-log LLRs, 4x4, every modulation, both
+                                      detectors
+``dv/tests/top/test_txn.py``          Job rules of the transaction model without a simulator,
+                                      including the outcomes an abort of a running job may have
+===================================== ============================================================
 
 Unit tests
 ----------
@@ -90,14 +94,64 @@ Case                                     Purpose
 ``reset_mid_traffic``                    Reset with traffic on every port, then an access and a
                                          beat in the first cycle after reset (DR8)
 ``submit_overflow``                      Submit with four slots taken (DR9)
-``throughput_64qam``, ``throughput_qpsk``, Cycles per RE over a 40-group job of 12-RE groups
+``throughput_64qam``,                    Cycles per RE over a 40-group job of 12-RE groups
+``throughput_qpsk``,
 ``throughput_kbest8``,
 ``throughput_kbest16``
 ``long_backpressure``                    Output held off while many groups are in the block (DR1)
 ``kbest_forced``, ``kbest_k_sequence``,  K-best at every K class, falling K, modulation and
 ``kbest_mixed_backpressure``             layers back to back (DR2), detectors alternating under
                                          backpressure (DR1)
+``abort_status_held``                    Abort while an OK status beat of the job, not its last,
+                                         is offered and held by ``llr_tready`` low
+``abort_partial_input``                  Abort of a job whose input is partly read, acting inside
+                                         a channel packet, inside an RE packet and between groups
+``abort_context_wait``                   Abort while every context is held and a read group waits
+                                         for one
+``meet_completion_push_pop``             Completion pop, and a read of the empty FIFO, in the
+                                         cycle of a push
+``meet_table_write``                     Threshold and bit-label writes in the cycle a group
+                                         reads them
+``meet_irq_cause``                       FAULT cause set and cleared in one cycle
+``meet_fault_counter``                   FAULT_COUNT written one cycle before, in and one cycle
+                                         after an increment
+``meet_two_faults``                      DESC_FIELD and PKT_STRAY raised in one cycle
+``meet_duplicate_id``                    Descriptor with the ID of a running job, of a job whose
+                                         record waits, and two cycles after a pop
+``meet_abort_last_status``               Abort while the last status beat is offered, and in the
+                                         cycle of its handshake
 ======================================== ==========================================================
+
+Abort outcomes
+~~~~~~~~~~~~~~
+
+Which groups of an aborted running job are still in the block depends on timing, so the
+abort cases judge the LLR stream against the rules of the Abort section rather than one
+prediction. The abort acts in the second cycle after the ABORT write completes. A group
+whose status beat was first offered before then must leave whole and bit-exact. Every later
+frame of the job must be ABORTED, with zero flags, exponent and counts, and only the first
+of them may carry data beats, which must be a prefix of the predicted ones and first offered
+before the abort acted. The number of frames lies between the whole groups and the groups
+whose packets were taken whole by then. The meet checker (``dv/sva/pmd_meet_checker.sv``)
+records each context allocation, so the test also checks that every group given a context
+sends exactly one status beat, and that after the abort acted at most the group in hand,
+read whole by then, gets one. Packets of the job taken after the abort acted are counted as
+PKT_STRAY, and a packet whose header was among the last two beats taken before then may be
+counted or not, because the input buffer holds two beats. The next job must be bit-exact.
+
+Requests that meet
+~~~~~~~~~~~~~~~~~~
+
+Each row of the table in the interface specification has a directed case. The test first
+measures, on a lone job, how many cycles after a port event the other request arrives (a
+completion push, a table read, a fault), then places its own APB access on the colliding
+cycle with a cycle-exact APB driver (``ApbCycles`` in ``pmd_env.py``) and holds or
+releases ``llr_tready`` on chosen cycles. ``pmd_meet_checker`` is bound to the core and
+uses only interface signals and the APB ports. Its cover points mark each collision, and the
+test fails unless the checker saw the collision in exactly the aimed cycle. Collisions that
+the ports show, such as an abort in the cycle of the last status beat handshake, are
+checked on the ports. Expected values are the model's, and a table race accepts exactly the
+LLRs of the old table or those of the new one.
 
 Proofs
 ------
