@@ -117,6 +117,7 @@ module pmd_pack_drain
   beat_t                         head;
   status_word_t                  tail_word;
   logic                          tail_rewrite;
+  logic                          tail_drop;
   grp_code_e                     sent_code;
 
   // Drain an aborted group without output
@@ -282,6 +283,12 @@ module pmd_pack_drain
   assign tail_rewrite = fifo_count == 2'(FIFO_DEPTH) && fifo[!fifo_read_ptr].user.status &&
       tail_aborted;
 
+  // Drop a queued data beat of an aborted group
+  // The beat was never offered, and its group closes with the ABORTED status
+  // beat that the drain emits next, so nothing of it may leave after the abort.
+  assign tail_drop = fifo_count == 2'(FIFO_DEPTH) && !fifo[!fifo_read_ptr].user.status &&
+      tail_aborted;
+
   always_comb begin
     tail_word                 = status_word_t'(fifo[!fifo_read_ptr].data);
     tail_word.code            = GRP_ABORTED;
@@ -306,8 +313,8 @@ module pmd_pack_drain
       fifo_write_ptr <= 1'b0;
       fifo_read_ptr  <= 1'b0;
     end else begin
-      fifo_count <= fifo_count + 2'(data_emit || status_emit) - 2'(fifo_pop);
-      if (data_emit || status_emit) begin
+      fifo_count <= fifo_count + 2'(data_emit || status_emit) - 2'(fifo_pop) - 2'(tail_drop);
+      if ((data_emit || status_emit) != tail_drop) begin
         fifo_write_ptr <= !fifo_write_ptr;
       end
       if (fifo_pop) begin
