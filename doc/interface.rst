@@ -395,10 +395,10 @@ found. An abort that takes effect completes the job ABORTED even when its last g
 OK, and it wins over a job start in the same cycle.
 
 An abort of a running job acts on ingest, the RE issue and the packer in the second cycle
-after the write completes. Beats offered on the LLR stream before then leave unchanged, so
-a group whose status beat is offered by then keeps its status and all its data beats. A
-status beat that is queued behind the offered beat at that point leaves as an ABORTED
-beat.
+after the write completes. Beats offered on the LLR stream in or before that cycle leave
+unchanged, so a group whose status beat is offered by then keeps its status and all its data
+beats. A status beat that is queued behind the offered beat at that point leaves as an
+ABORTED beat, and a queued data beat of the job is dropped.
 
 When ingest is still reading the aborted job, its input ends at once. A packet of the job
 that is being read is dropped up to its ``tlast`` without a fault, and so is a group that

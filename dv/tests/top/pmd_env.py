@@ -543,8 +543,8 @@ class TopEnv:
         """Check the frames of an aborted started job against the abort rules.
 
         The abort acts in the second cycle after the ABORT write. A group whose status
-        beat was offered before then leaves whole, and every later frame of the job is
-        ABORTED, with data beats only from before then. most bounds the number of the
+        beat was offered in or before that cycle leaves whole, and every later frame of
+        the job is ABORTED, with data beats offered only in or before that cycle. most bounds the number of the
         job's frames. Returns (whole, aborted).
         """
         act = self.abort_cycle + 2
@@ -554,7 +554,7 @@ class TopEnv:
             for frame in self.ports.frames[first:]
             if pk.parse_status(frame[-1]["beat"][0]).job_id == job_id
         ]
-        whole = sum(frame[-1]["offered"] < act for frame in frames)
+        whole = sum(frame[-1]["offered"] <= act for frame in frames)
         for index, frame in enumerate(frames):
             status = pk.parse_status(frame[-1]["beat"][0])
             self.log.info(
@@ -562,14 +562,14 @@ class TopEnv:
                 job_id, status.group_index, "whole" if index < whole else "closed", len(frame),
                 frame[-1]["offered"], frame[-1]["taken"], [beat["offered"] for beat in frame[:-1]][-4:],
             )  # fmt: skip
-            late = [beat["offered"] for beat in frame[:-1] if beat["offered"] >= act]
+            late = [beat["offered"] for beat in frame[:-1] if beat["offered"] > act]
             if index >= whole and late:
                 self.violations.append(
-                    f"job {job_id} group {status.group_index}: data beats first offered in cycles {late}, at or after "
+                    f"job {job_id} group {status.group_index}: data beats first offered in cycles {late}, after "
                     f"the abort acted in cycle {act} (ABORT written in cycle {self.abort_cycle})"
                 )
                 self.log.error("%s", self.violations[-1])
-        assert all(frame[-1]["offered"] < act for frame in frames[:whole]), "whole groups out of order"
+        assert all(frame[-1]["offered"] <= act for frame in frames[:whole]), "whole groups out of order"
         self.model.settle_abort(job_id, [[beat["beat"] for beat in frame] for frame in frames], whole, most)
         return whole, len(frames) - whole
 

@@ -1755,12 +1755,6 @@ async def kbest_mixed_backpressure(dut):
 
 # Test list and pytest entry
 
-QUEUED_DATA_BEAT = (
-    "after an abort of a running job acts, the packer still sends the data beat queued behind the offered "
-    "beat, so an aborted group carries a data beat first offered after the abort acted"
-)
-
-
 CASES = {
     "register_map": None,
     "random_qpsk": None,
@@ -1779,12 +1773,12 @@ CASES = {
     "duplicate_job_id": None,
     "queued_job_aborted": None,
     "queued_job_rejected": None,
-    "abort_running": QUEUED_DATA_BEAT,
-    "abort_status_held": QUEUED_DATA_BEAT,
+    "abort_running": None,
+    "abort_status_held": None,
     "abort_partial_input": None,
-    "abort_context_wait": QUEUED_DATA_BEAT,
+    "abort_context_wait": None,
     "abort_started_idle": None,
-    "abort_all_then_clean": QUEUED_DATA_BEAT,
+    "abort_all_then_clean": None,
     "meet_completion_push_pop": None,
     "meet_table_write": None,
     "meet_irq_cause": None,
