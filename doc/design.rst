@@ -75,7 +75,7 @@ The register file enters a ring descriptor through the same submit path as JOB_S
 does so only in a cycle with a free slot and without an APB JOB_SUBMIT or ABORT write, and
 not in the cycle in which the job queue judges an abort. The job queue therefore never
 sees a submit and an abort together, and its fault event stays one per cycle.
-=======
+
 Storage
 -------
 
@@ -325,7 +325,9 @@ follow its job start in the next cycle.
 
 The burst unit cuts each group's words into bursts in order. A burst ends after 16 words
 or at a 4 KB boundary, and a shorter burst is formed only once the group has closed, so
-every burst's words are in the buffer before its address is issued. Status block requests
+every burst's words are in the buffer before its address is issued. A group closes when
+its status beat is offered, before the handshake, because the status beat of a job's last
+group is taken only after its status block is in memory. Status block requests
 go ahead of LLR bursts on the address channel. At most eight bursts are between the
 address being loaded and its response, and the data of a burst starts only after its
 address has been taken. Every write uses ID 0, so responses arrive in issue order and the
@@ -342,4 +344,4 @@ pulse.
 With 64-cycle write responses and whole groups of 8 layers, 64-QAM and 2 RBs sent at one
 beat per cycle, no beat waits except the job's last status beat (``sustained_rate`` in
 ``test_dma_write.py``).
-=======
+

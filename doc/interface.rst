@@ -128,9 +128,9 @@ Reset
 While ``rst_n`` is low, ``pready`` is low, ``ch_tready``, ``re_tready`` and ``llr_tvalid``
 are low, ``irq`` is low, and the CPE master raises no ``arvalid``, ``awvalid`` or
 ``wvalid``. A reset in mid-traffic truncates every packet in flight, so the neighbouring
-blocks must share the reset. In the CPE this includes the memory system: bursts in flight
-when ``rst_n`` falls are abandoned, and a response that arrives after reset for a request
-made before it is accepted and ignored. Reset clears the descriptor slots, the completion FIFO, the
+blocks must share the reset. In the CPE this includes the interconnect and the memory:
+bursts in flight when ``rst_n`` falls are abandoned, and no response to a request made
+before the reset may arrive after it. Reset clears the descriptor slots, the completion FIFO, the
 fault capture register, the counters and every control register to the values in the
 register table. The threshold and bit-label tables are not reset, and firmware must load
 them before it submits a job. The first cycle after ``rst_n`` rises accepts an APB
@@ -342,9 +342,12 @@ Every fault is captured when it is detected: the fault capture register holds th
 fault's code, job ID and group index until firmware clears it, the counter of the fault's
 code counts every occurrence, and the FAULT interrupt cause is set. Capture happens within
 2,000 cycles of the block accepting the faulty descriptor or input beat, provided that the
-LLR stream is not held off for longer than that. A group raises INPUT_SAT and ZERO_LAYER
-at most once each from ingest, and INPUT_SAT once more from the RE issue, and a MALFORMED
-group raises only its packet fault. Faults that belong to no group (DESC_FIELD,
+LLR stream is not held off for longer than that. A group raises ZERO_LAYER at most once
+and INPUT_SAT at most twice, once for input samples at full scale and once for received
+samples that overflow after the exponent shift. Ingest raises both, the second once it
+holds the group's exponent and all its REs (at the latest when the group takes its
+context), so that a late RE of a slow group is not reported only when it is issued. A
+MALFORMED group raises only its packet fault. Faults that belong to no group (DESC_FIELD,
 DESC_DUP_ID and ABORTED) are captured with group index 0.
 
 ====== ================ ================================ ====================================
@@ -358,7 +361,7 @@ Code   Name             Detected                         Outcome
 6      SIGMA_ZERO       ingest, at the group's start     flag SIGMA_ZERO, LLRs bounded
 7      RANK_DEFICIENT   QRD                              flag RANK_DEFICIENT, LLRs bounded
 8      ZERO_LAYER       ingest, at the channel packet    flag ZERO_LAYER, the layer's LLRs zero
-9      INPUT_SAT        ingest and RE issue              flag INPUT_SAT or Y_OVERFLOW, counted
+9      INPUT_SAT        ingest                           flag INPUT_SAT or Y_OVERFLOW, counted
 10     ABORTED          job queue, at the abort          completion ABORTED
 11     BUS_ERROR        CPE DMA                          group BUS_ERROR, completion BUS_ERROR
 12     RING_FETCH       CPE DMA, at a descriptor read    ring halted, RING_HALT interrupt cause
@@ -426,23 +429,24 @@ The ring is an array of RING_SIZE descriptors of 64 bytes at RING_BASE, each the
 words of the descriptor table in order. RING_SIZE must be a power of two from 1 to 256,
 and with any other value nothing is fetched. RING_HEAD and RING_TAIL count entries modulo
 twice RING_SIZE, so the ring is empty when they are equal and full when they differ by
-RING_SIZE. Entry ``i`` is at ``RING_BASE + 64 * (i mod RING_SIZE)``. RING_HEAD is cleared
-by reset only, so firmware that sets up a new ring writes RING_TAIL equal to RING_HEAD
-before it changes RING_BASE or RING_SIZE. RING_BASE and RING_SIZE may change only while
-RING_ENABLE is clear and no descriptor read is in flight. RING_TAIL may be written at any
-time.
+RING_SIZE. Entry ``i`` is at ``RING_BASE + 64 * (i mod RING_SIZE)``. A write to
+RING_BASE_LO, RING_BASE_HI or RING_SIZE sets RING_HEAD to zero. Firmware changes them only
+while RING_ENABLE is clear and RING_CTRL.BUSY reads zero, and then writes RING_TAIL.
+RING_CTRL.BUSY is set while a descriptor read is in flight or a fetched descriptor waits
+for a slot. RING_TAIL may be written at any time.
 
 The DMA reads the descriptor at RING_HEAD with one 4-beat burst (ID 1) when RING_ENABLE is
 set, RING_CTRL.HALTED is clear, RING_HEAD differs from RING_TAIL and a descriptor slot is
 free. At most one descriptor read is in flight. The descriptor is entered into a slot
-exactly as a JOB_SUBMIT would enter the staging words, and RING_HEAD advances by one in
-the cycle in which it enters. If no slot is free when the data arrives (an APB submit took
+exactly as a JOB_SUBMIT would enter the staging words, and it is validated then, so its
+faults are captured in the cycle after it enters and the 2,000-cycle capture bound runs
+from that cycle. RING_HEAD advances by one in the cycle in which it enters. If no slot is free when the data arrives (an APB submit took
 it), the descriptor waits until one is. A JOB_SUBMIT over APB in the same cycle is entered
 first. Clearing RING_ENABLE stops further reads, and a read in flight still enters its
 descriptor.
 
-An error response (SLVERR or DECERR) on any beat of a descriptor read halts the ring: the
-descriptor is not entered, RING_HEAD stays on the failing entry, RING_CTRL.HALTED is set,
+An error response (SLVERR or DECERR) on any beat of a descriptor read halts the ring
+when the read's last beat arrives: the descriptor is not entered, RING_HEAD stays on the failing entry, RING_CTRL.HALTED is set,
 fault RING_FETCH is captured with job ID 0 and group index RING_HEAD, and the RING_HALT
 interrupt cause is set. Clearing RING_CTRL.HALTED reads the same entry again.
 
@@ -466,6 +470,8 @@ beat's data is replaced by zero and the packet is passed on whole, and the group
 carries zero LLRs of its descriptor's size and a status word with code BUS_ERROR and zero
 flags, exponent and counts, as a MALFORMED group does. Fault BUS_ERROR is captured with the
 job ID and group index at the group's first read error, and no packet fault is raised.
+An error on a read that is drained after an abort (see Abort in the CPE) raises the fault
+in the same way, and no group carries it.
 
 LLR output
 ^^^^^^^^^^
@@ -481,7 +487,8 @@ beats follow each other without waiting on the core.
 A group's status block is written after the write responses of all the group's LLR
 bursts. A group's status has left the block when the write response of its status block
 has arrived, and the group then counts for the completion record, the statistics counters
-and the abort rule as a status beat that has left the handset does. The DMA takes the
+and the abort rule as a status beat that has left the handset does, with the code it is
+retired with (BUS_ERROR after a write error). The DMA takes the
 status beat of a job's last group from the core only after that response, so the beat
 stays offered inside the block until the job's last status block is in memory.
 
@@ -502,15 +509,20 @@ Abort in the CPE
 
 An abort of a queued CPE job acts as in the handset, and the DMA reads nothing for it.
 When an abort ends the input of the job that the DMA is reading, the DMA issues no further
-read for that job. A packet whose header beat the DMA has offered to ingest is completed
-to its full length, which ingest drops. Its beats carry the data of the reads issued
-before the abort and zero in place of data that was never requested. The data of reads for
-packets not yet begun is received and dropped. The next job's reads start once every read
-of the aborted job has been answered. Because ingest ends the
-job's input at once, up to one packet per stream of the aborted job that the DMA had
-already begun may still reach ingest after it and be dropped as PKT_STRAY. The groups of
-the job that hold a context are written as the Abort section gives, and no burst is left
-half sent on any channel.
+read for that job, and ingest flushes both streams. A packet whose header beat the DMA has
+offered to ingest is completed to its full length. Its beats carry the data of the reads
+issued before the abort and zero in place of data that was never requested. The data of
+reads for packets not yet begun is received and dropped. Ingest takes and drops every beat
+of both streams, without a fault, until the DMA has completed every packet it had begun
+and received every read it had issued for the job, and only then starts the next job, whose
+reads the DMA then starts. No beat of an aborted job can therefore reach a later job, even
+one that reuses its job ID. The groups of the job that hold a context are written as the
+Abort section gives, and no burst is left half sent on any channel.
+
+The DMA does not read ahead across jobs: the reads of a job start when ingest starts it,
+which is when the previous job's input has ended. A job therefore runs below one RE every
+8 cycles unless it has enough groups to hide one read latency and the write of its last
+status block.
 
 Registers
 ---------
@@ -548,7 +560,7 @@ Offset    Name             Access Fields
 0x408     RING_SIZE        RW     CPE: 8:0 entries
 0x40C     RING_HEAD        RO     CPE: 8:0 next entry the DMA reads
 0x410     RING_TAIL        RW     CPE: 8:0 next entry firmware fills
-0x414     RING_CTRL        RW     CPE: 0 HALTED (write 1 to clear)
+0x414     RING_CTRL        RW     CPE: 0 HALTED (write 1 to clear), 1 BUSY (RO)
 ========= ================ ====== ================================================================
 
 The CPE ring registers read zero and return ``pslverr`` in the handset.

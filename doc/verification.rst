@@ -226,7 +226,7 @@ Cycles from a descriptor read error to RING_FETCH    ``fault_capture_latency``  
 
 The CPE file takes about 4 minutes on one worker once its build exists, and the build of
 ``pmd_top_cpe`` takes about 7 minutes.
-=======
+
 Abort outcomes
 ~~~~~~~~~~~~~~
 
