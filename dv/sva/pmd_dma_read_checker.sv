@@ -28,14 +28,42 @@ module pmd_dma_read_checker #(
 
   import pmd_pkg::*;
 
+  logic                    reset_seen;
+  logic                    checking;
   logic                    in_packet;
   logic    [         15:0] beats_left;
   logic                    handshake;
   header_t                 header;
   logic    [POINTER_W-1:0] occupancy;
 
+  // Beat offered last cycle and not taken
+  logic                    held;
+  logic    [   AXIS_W-1:0] held_data;
+  logic                    held_last;
+  logic                    held_user;
+
+  // Check expressions, one per property
+  logic                    header_type_ok;
+  logic                    header_payload_ok;
+  logic                    tlast_ok;
+  logic                    tuser_ok;
+  logic                    beat_held_ok;
+  logic                    reserved_ok;
+  logic                    reserve_fits_ok;
+  logic                    arrived_ok;
+  logic                    write_ok;
+  logic                    cut_ok;
+
+  // Check only once a reset has been seen, since flops start random in simulation
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  assign checking  = rst_n && reset_seen;
   assign handshake = tvalid && tready;
-  assign header = header_t'(tdata);
+  assign header    = header_t'(tdata);
   assign occupancy = write_pointer - read_pointer;
 
   // Follow the framing
@@ -54,65 +82,73 @@ module pmd_dma_read_checker #(
     end
   end
 
-  default clocking @(posedge clk);
-  endclocking
+  always_ff @(posedge clk) begin
+    held      <= rst_n && tvalid && !tready;
+    held_data <= tdata;
+    held_last <= tlast;
+    held_user <= tuser;
+  end
 
-  default disable iff (!rst_n || $time == 0);
+  assign header_type_ok = !(handshake && !in_packet) || header.pkt_type == pkt_type_e'(PACKET_TYPE);
+  assign header_payload_ok = !(handshake && !in_packet) || header.beats != '0 && !tlast && !tuser;
+  assign tlast_ok = !(handshake && in_packet) || tlast == (beats_left == 16'd1);
+  assign tuser_ok = !(tvalid && tuser) || tlast;
+  assign beat_held_ok = !held ||
+      tvalid && tdata == held_data && tlast == held_last && tuser == held_user;
+  assign reserved_ok = reserved <= DMA_BUFFER_COUNT_W'(DEPTH);
+  assign reserve_fits_ok = !reserve_valid || DMA_BUFFER_COUNT_W'(reserve_beats) <= room;
+  assign arrived_ok = DMA_BUFFER_COUNT_W'(occupancy) <= reserved;
+  assign write_ok = !write_valid || DMA_BUFFER_COUNT_W'(occupancy) < reserved;
+  assign cut_ok = !cut || !reserve_valid;
 
   // Header beat
   a_header_type :
-  assert property (handshake && !in_packet |-> header.pkt_type == pkt_type_e'(PACKET_TYPE))
+  assert property (@(posedge clk) !checking || header_type_ok)
   else $error("header of type %0d on a stream of type %0d", header.pkt_type, PACKET_TYPE);
 
   a_header_payload :
-  assert property (handshake && !in_packet |-> header.beats != '0 && !tlast && !tuser)
+  assert property (@(posedge clk) !checking || header_payload_ok)
   else $error("header beat with no payload or with tlast");
 
   // Payload beats and tlast
   a_tlast_on_last :
-  assert property (handshake && in_packet |-> tlast == (beats_left == 16'd1))
+  assert property (@(posedge clk) !checking || tlast_ok)
   else $error("tlast %0d with %0d payload beats left", tlast, beats_left);
 
   a_tuser_on_tlast :
-  assert property (tvalid && tuser |-> tlast)
+  assert property (@(posedge clk) !checking || tuser_ok)
   else $error("tuser away from tlast");
 
   a_beat_held :
-  assert property (tvalid && !tready |=> tvalid && $stable(
-      tdata
-  ) && $stable(
-      tlast
-  ) && $stable(
-      tuser
-  ))
+  assert property (@(posedge clk) !checking || beat_held_ok)
   else $error("stream beat changed before it was taken");
 
   // Buffer never over-committed
   a_reserved_bound :
-  assert property (reserved <= DMA_BUFFER_COUNT_W'(DEPTH))
+  assert property (@(posedge clk) !checking || reserved_ok)
   else $error("%0d beats reserved in a buffer of %0d", reserved, DEPTH);
 
   a_reserve_fits :
-  assert property (reserve_valid |-> DMA_BUFFER_COUNT_W'(reserve_beats) <= room)
+  assert property (@(posedge clk) !checking || reserve_fits_ok)
   else $error("burst of %0d beats reserved with room for %0d", reserve_beats, room);
 
   a_arrived_reserved :
-  assert property (DMA_BUFFER_COUNT_W'(occupancy) <= reserved)
+  assert property (@(posedge clk) !checking || arrived_ok)
   else $error("%0d beats arrived with %0d reserved", occupancy, reserved);
 
   a_write_reserved :
-  assert property (write_valid |-> DMA_BUFFER_COUNT_W'(occupancy) < reserved)
+  assert property (@(posedge clk) !checking || write_ok)
   else $error("read data written with no space reserved for it");
 
   a_no_reserve_when_cut :
-  assert property (cut |-> !reserve_valid)
+  assert property (@(posedge clk) !checking || cut_ok)
   else $error("buffer reserved while the stream drains");
 
   // Cover a packet end with a read error and an abort drain
   c_error_packet :
-  cover property (handshake && tlast && tuser);
+  cover property (@(posedge clk) checking && handshake && tlast && tuser);
 
   c_cut :
-  cover property (cut && in_packet);
+  cover property (@(posedge clk) checking && cut && in_packet);
 
 endmodule

@@ -10,8 +10,10 @@ bind pmd_dma_write pmd_dma_write_checker #(
     .llr_tuser      (llr.tuser),
     .status_valid   (group_status.valid),
     .status_slot    (group_status.slot),
+    .status_code    (group_status.code),
     .retired_valid  (retired.valid),
     .retired_slot   (retired.slot),
+    .retired_code   (retired.code),
     .retired_pending(retired.pending),
     .open_valid     (u_group.open_valid),
     .open_entry     (u_group.open_entry),
@@ -20,5 +22,6 @@ bind pmd_dma_write pmd_dma_write_checker #(
     .issue_valid    (u_burst.issue_valid),
     .issue_block    (u_burst.issue_block),
     .issue_entry    (u_burst.issue_entry),
-    .response_valid (u_burst.response_valid)
+    .response_valid (u_burst.response_valid),
+    .response_error (u_burst.response_error)
 );

@@ -1,0 +1,184 @@
+// DMA group read burst checker
+
+module pmd_dma_read_burst_checker
+  import pmd_pkg::*;
+(
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          ch_reserve_valid,
+    input logic                          re_reserve_valid,
+    input logic [       DMA_BURST_W-1:0] reserve_beats,
+    input logic                          ar_valid,
+    input logic                          ar_ready,
+    input logic [                   7:0] ar_len,
+    input logic                          r_valid,
+    input logic                          ch_write_valid,
+    input logic                          re_write_valid,
+    input logic [DMA_BUFFER_COUNT_W-1:0] ch_room,
+    input logic [DMA_BUFFER_COUNT_W-1:0] re_room,
+    input logic                          ch_packet_valid,
+    input logic                          re_packet_valid,
+    input logic                          ch_packet_full,
+    input logic                          re_packet_full,
+    input logic                          cut,
+    input logic                          ch_drained,
+    input logic                          re_drained
+);
+
+  localparam int unsigned QUEUE_DEPTH = 16;
+  localparam int unsigned QUEUE_W = $clog2(QUEUE_DEPTH);
+
+  typedef struct packed {
+    logic                   to_re;
+    logic [DMA_BURST_W-1:0] beats;
+  } burst_t;
+
+  logic                     reset_seen;
+  logic                     checking;
+
+  // Bursts in issue order, from buffer reservation to their last beat
+  burst_t                   queue              [QUEUE_DEPTH];
+  logic   [    QUEUE_W-1:0] queue_head;
+  logic   [    QUEUE_W-1:0] queue_requested;
+  logic   [    QUEUE_W-1:0] queue_tail;
+  logic   [      QUEUE_W:0] issued_count;
+  logic   [      QUEUE_W:0] requested_count;
+  logic   [DMA_BURST_W-1:0] head_beat;
+  logic                     reserve;
+  logic                     ar_take;
+  logic                     beat_take;
+  logic                     burst_end;
+  burst_t                   head;
+  logic   [DMA_BURST_W-1:0] next_request_beats;
+
+  // Abort drain as of the last cycle
+  logic                     cut_before;
+  logic                     settled_before;
+
+  // Check expressions, one per property
+  logic                     reserve_one_ok;
+  logic                     request_ok;
+  logic                     route_ok;
+  logic                     issued_ok;
+  logic                     requested_ok;
+  logic                     room_ok;
+  logic                     packet_ok;
+  logic                     cut_ok;
+  logic                     release_ok;
+
+  // Check only once a reset has been seen, since flops start random in simulation
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  assign checking           = rst_n && reset_seen;
+  assign reserve            = ch_reserve_valid || re_reserve_valid;
+  assign ar_take            = ar_valid && ar_ready;
+  assign beat_take          = r_valid && issued_count != '0;
+  assign head               = queue[queue_head];
+  assign next_request_beats = queue[queue_requested].beats;
+  assign burst_end          = beat_take && head_beat == head.beats - 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      queue_head      <= '0;
+      queue_requested <= '0;
+      queue_tail      <= '0;
+      issued_count    <= '0;
+      requested_count <= '0;
+      head_beat       <= '0;
+    end else begin
+      if (reserve) begin
+        queue[queue_tail] <= '{to_re: re_reserve_valid, beats: reserve_beats};
+        queue_tail        <= queue_tail + 1'b1;
+      end
+      if (ar_take) begin
+        queue_requested <= queue_requested + 1'b1;
+      end
+      if (burst_end) begin
+        queue_head <= queue_head + 1'b1;
+        head_beat  <= '0;
+      end else if (beat_take) begin
+        head_beat <= head_beat + 1'b1;
+      end
+      issued_count    <= issued_count + (QUEUE_W + 1)'(reserve) - (QUEUE_W + 1)'(burst_end);
+      requested_count <= requested_count + (QUEUE_W + 1)'(ar_take) - (QUEUE_W + 1)'(burst_end);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    cut_before     <= rst_n && cut;
+    settled_before <= ch_drained && re_drained && issued_count == '0;
+  end
+
+  assign reserve_one_ok = !(ch_reserve_valid && re_reserve_valid);
+  assign request_ok = !ar_take ||
+      queue_requested != queue_tail && 9'(ar_len) + 9'd1 == 9'(next_request_beats);
+  assign route_ok = beat_take ? (head.to_re ? re_write_valid && !ch_write_valid :
+      ch_write_valid && !re_write_valid) : !ch_write_valid && !re_write_valid;
+  assign issued_ok = 32'(issued_count) <= DMA_READS_OUTSTANDING;
+  assign requested_ok = 32'(requested_count) <= DMA_READS_OUTSTANDING &&
+      requested_count <= issued_count;
+
+  assign room_ok = reserve_beats != '0 && 32'(reserve_beats) <= AXI_BURST_MAX &&
+      (!ch_reserve_valid || DMA_BUFFER_COUNT_W'(reserve_beats) <= ch_room) &&
+      (!re_reserve_valid || DMA_BUFFER_COUNT_W'(reserve_beats) <= re_room) || !reserve;
+  assign packet_ok = !(ch_packet_valid && (ch_packet_full || cut)) &&
+      !(re_packet_valid && (re_packet_full || cut));
+  assign cut_ok = !(cut && reserve);
+  assign release_ok = !(cut_before && !cut) || settled_before;
+
+  // One stream reserves per burst
+  a_reserve_one :
+  assert property (@(posedge clk) !checking || reserve_one_ok)
+  else $error("both stream buffers reserved in one cycle");
+
+  // Each address request is the oldest reserved burst, with its length
+  a_request_matches :
+  assert property (@(posedge clk) !checking || request_ok)
+  else $error("read of %0d beats, oldest reserved burst has %0d", ar_len + 1, next_request_beats);
+
+  // Every beat goes to the stream that reserved its burst
+  a_beat_routed :
+  assert property (@(posedge clk) !checking || route_ok)
+  else
+    $error(
+        "beat of a %s burst written to ch %0d re %0d",
+        head.to_re ? "RE" : "channel",
+        ch_write_valid,
+        re_write_valid
+    );
+
+  // At most the allowed number of group reads in flight
+  a_issued_limit :
+  assert property (@(posedge clk) !checking || issued_ok)
+  else $error("%0d group read bursts reserved and unanswered", issued_count);
+
+  a_requested_limit :
+  assert property (@(posedge clk) !checking || requested_ok)
+  else $error("%0d group read bursts in flight", requested_count);
+
+  // A burst and a packet go only where there is room, and none while cut
+  a_reserve_room :
+  assert property (@(posedge clk) !checking || room_ok)
+  else $error("burst of %0d beats reserved beyond the buffer's room", reserve_beats);
+
+  a_packet_room :
+  assert property (@(posedge clk) !checking || packet_ok)
+  else $error("packet queued into a full queue or while cut");
+
+  a_no_reserve_when_cut :
+  assert property (@(posedge clk) !checking || cut_ok)
+  else $error("burst reserved while the streams drain");
+
+  // The drain ends only once both streams drained and every read was answered
+  a_cut_release :
+  assert property (@(posedge clk) !checking || release_ok)
+  else $error("abort drain ended early");
+
+  c_reads_full :
+  cover property (@(posedge clk) checking && 32'(requested_count) == DMA_READS_OUTSTANDING);
+
+endmodule
