@@ -261,11 +261,80 @@ LLRs of the old table or those of the new one.
 Proofs
 ------
 
-``make formal`` runs ``dv/formal/pmd_job_queue.sby``. It proves with k-induction
-(smtbmc and bitwuzla, induction depth 2, so the proof is unbounded) that every accepted
-submit yields exactly one completion record, in submit order, with its code and bad-group
-count, for the handset and CPE parameters, and a cover task reaches every cover point.
-The same properties run as concurrent SVA in the bound checker in every simulation.
+``make formal`` runs every proof in ``dv/formal`` with SymbiYosys (smtbmc and bitwuzla)
+and fails on any result other than PASS. Each proof is k-induction, so a PASS holds for
+every reachable state and not only to a depth. Each proof also has a cover task that
+must reach its cover points. The properties are the assertions of the bound checkers in
+``dv/sva``, which run unchanged in every simulation, plus lemmas in the proof harness
+that tie each checker's bookkeeping to the unit's state so that the induction closes.
+The harness drives the unit's inputs freely under the rules of its neighbours and of
+AXI, as given in the header of each ``.sby`` file.
+
+=========================== ======================== ===== ========================================
+Proof                       Unit and sizes           Depth Properties
+=========================== ======================== ===== ========================================
+``pmd_job_queue.sby``       ``pmd_job_queue``,       2     Every accepted submit yields exactly one
+                            handset and CPE                completion record, in submit order, with
+                                                           its code and bad-group count
+``pmd_dma_write.sby``       ``pmd_dma_write``, four  3     Every group opened retires exactly once,
+                            entries, 64-word buffer        in group order, never before its status
+                                                           block's write response and within one
+                                                           cycle once that response and the core's
+                                                           status pulse are in. Its code is
+                                                           BUS_ERROR after any error response
+                                                           unless it is ABORTED. ``pending`` of a
+                                                           slot is set from the group's status
+                                                           pulse through its retire pulse. A status
+                                                           block is sent once, after every LLR
+                                                           burst of its group has its response,
+                                                           and every response matches a burst
+``pmd_dma_read.sby``        ``pmd_dma_read`` with    4     Every address request is the oldest
+                            both streams                   reserved burst with its length, every
+                                                           beat is written to the stream that
+                                                           reserved its burst, at most 8 bursts are
+                                                           reserved or in flight, a burst is
+                                                           reserved only within the buffer's room
+                                                           and never during an abort drain, a
+                                                           packet is queued only with room, and the
+                                                           drain ends only once both streams are
+                                                           empty and every read was answered
+``pmd_dma_stream.sby``      ``pmd_dma_stream``, RE   8     Every packet offered to ingest has a
+                            (64 beats, packets up          header of its stream's type, exactly the
+                            to 96) and channel (32         header's count of payload beats and
+                            beats, packets up to           ``tlast`` on the last one, also when an
+                            16)                            abort cuts it short. An offered beat is
+                                                           held until taken. The buffer is never
+                                                           over-committed and no beat arrives
+                                                           without space reserved for it
+=========================== ======================== ===== ========================================
+
+All DMA proofs run at the design's own sizes, and only the stream cover task uses a
+16-beat buffer and packets of up to 3 beats to reach its cover points sooner. The write
+and read proofs replace ``pmd_ram_1r1w`` with ``dv/formal/pmd_ram_1r1w_free.sv``, which
+returns any word on a read and holds it otherwise, because no property depends on the
+data. The stream proof takes the read engine's rules as assumptions, and the read proof
+asserts them. The read proof lets ingest start a job only once the previous job's last
+burst has been issued or the job was aborted, and every proof starts in reset and stays
+out of it, so reset in mid-traffic is covered by simulation only. The AXI rules on the
+``pmd_dma`` ports (valid held until ready with a stable payload, burst shape, the 4 KB
+boundary and the outstanding limits) are checked by ``pmd_axi_checker`` in simulation and
+are not proved.
+
+The DMA results below were measured by ``make formal``, which runs the tasks of one proof
+file side by side on 2 cores. The write proof's induction step is the slowest task and
+takes longer than the 3 minutes aimed at for CI.
+
+=========================== =========== ==========
+Task                        Result      Time
+=========================== =========== ==========
+``pmd_dma_write_prove``     PASS        252 s
+``pmd_dma_write_cover``     PASS        147 s
+``pmd_dma_read_prove``      PASS        5 s
+``pmd_dma_read_cover``      PASS        51 s
+``pmd_dma_stream_re``       PASS        5 s
+``pmd_dma_stream_ch``       PASS        3 s
+``pmd_dma_stream_cover``    PASS        3 s
+=========================== =========== ==========
 
 Mutants
 -------

@@ -93,6 +93,7 @@ Each figure names the command that measured it. Targets are the requirements'.
 | Fault capture after the faulty input, worst case measured | 2,000 cycles | 1,219 | `make test` (`test_top_hs[fault_capture_latency]`) |
 | QRD initiation interval, handset / CPE | 48 / 192 cycles | 40 / 144 | `make test` (`test_qrd`) |
 | Job queue neither loses nor duplicates a completion | proof | proved (k-induction) | `make formal` |
+| CPE DMA retires every written group once, in order, and routes and frames every read | proof | proved (k-induction) | `make formal` |
 | Setup slack at 425 MHz, slow corner, after synthesis | 0 ps or more | see below | `make synth` |
 
 Synthesis of single units through their test wrappers, before placement:
