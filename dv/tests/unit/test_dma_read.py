@@ -22,6 +22,8 @@ SOURCES = [
     "rtl/pmd_dma_ar_if.sv",
     "rtl/pmd_dma_r_if.sv",
     "rtl/pmd_dma_stream_if.sv",
+    "dv/macros/pmd_macros.f",
+    "rtl/pmd_ram_1r1w_tile.sv",
     "rtl/pmd_ram_1r1w.sv",
     "rtl/pmd_dma_ring.sv",
     "rtl/pmd_dma_arbiter.sv",
