@@ -22,6 +22,7 @@ DECERR = 3
 # Register bits of the ring
 CTRL_RING_ENABLE = 1 << 1
 RING_CTRL_HALTED = 1 << 0
+RING_CTRL_BUSY = 1 << 1
 RING_BASE_MASK = 0xFFFFFFC0
 RING_INDEX_MASK = 0x1FF
 
@@ -175,9 +176,11 @@ class CpeModel(txn.Model):
         if high is not None:
             base = (base & 0xFFFFFFFF) | (high & 0xFFFFFFFF) << 32
         self.ring["base"] = base
+        self.ring["head"] = 0
 
     def write_ring_size(self, value):
         self.ring["size"] = value & RING_INDEX_MASK
+        self.ring["head"] = 0
 
     def write_tail(self, value):
         self.ring["tail"] = value & RING_INDEX_MASK
@@ -338,9 +341,6 @@ class CpeModel(txn.Model):
         job.unsettled = True
         job.completion_code = pk.JOB_ABORTED
         self._fault(pk.FAULT_ABORTED, job_id, 0)
-
-        # Up to one begun packet per stream may reach ingest after the abort
-        self.counts[pk.FAULT_PKT_STRAY][1] += 2
         return {"done": 1, "found": 1, "job_id": job_id}
 
     def settle_abort(self, job_id, written, acknowledged):
@@ -411,6 +411,9 @@ class CpeModel(txn.Model):
 
     def _drop(self, job, group):
         """Remove a group that was never read from the statistics and the record."""
+        if group.code == pk.GROUP_BUS_ERROR:
+            # Its failing read may not have been issued before the abort
+            self.counts[pk.FAULT_BUS_ERROR][0] -= 1
         if group.code == pk.GROUP_OK:
             self.stats["kbest" if group.kbest else "lmmse"] -= 1
             self.stats["res_ok"] -= job.descriptor.res

@@ -138,6 +138,28 @@ def test_ring_waits_for_a_slot(model):
     assert model.ring["head"] == 6
 
 
+def test_base_or_size_write_clears_the_head(model):
+    entries = [job(job_id, group_count=1) for job_id in (1, 2)]
+    for descriptor in entries:
+        load(model, descriptor, descriptor.job_id)
+    ring_setup(model, 4, entries)
+    for write in (
+        lambda: model.write_ring_base(low=RING_BASE),
+        lambda: model.write_ring_base(high=0),
+        lambda: model.write_ring_size(4),
+    ):
+        model.write_tail(2)
+        assert model.ring["head"] == 2
+        model.pop()
+        model.pop()
+        model.write_ctrl(0)
+        write()
+        assert model.ring["head"] == 0
+        model.write_tail(0)
+        model.write_ctrl(cpe.CTRL_RING_ENABLE)
+    assert model.ring["head"] == 0 and len(model.jobs) == 6
+
+
 def test_ring_size_not_a_power_of_two(model):
     ring_setup(model, 3, [job(1)])
     model.write_tail(1)
@@ -257,7 +279,19 @@ def test_abort_of_a_running_job_settles_from_memory(model):
     assert codes == [0, 2, 2, 0]
     assert records(model)[:1] == [(1, 0, 0)] and pk.parse_completion(model.pop()).code == pk.JOB_ABORTED
     assert model.stats["res_all"] == 4 * descriptor.res and model.stats["lmmse"] == 2
-    assert model.count_range(pk.FAULT_PKT_STRAY) == (0, 2)
+    assert model.count_range(pk.FAULT_PKT_STRAY) == (0, 0), "the flush after an abort raises no PKT_STRAY"
+
+
+def test_read_error_of_a_group_never_read_may_stay_unraised(model):
+    descriptor = job(1, group_count=3)
+    load(model, descriptor)
+    model.read_errors.append((descriptor.re_addr + 16 * 40, descriptor.re_addr + 16 * 41, cpe.SLVERR))
+    model.submit(descriptor.words())
+    assert model.abort_running(1)["found"] == 1
+    assert model.settle_abort(1, {}, set()) == (0, 0, 3, 0)
+    assert model.count_range(pk.FAULT_BUS_ERROR) == (0, 1)
+    assert (pk.FAULT_BUS_ERROR, 1, 0) in model.fault_keys()
+    assert model.pop() == pk.Completion(1, pk.JOB_ABORTED, 1, 0).word()
 
 
 def test_abort_settle_rejects_a_group_left_out(model):
