@@ -109,6 +109,9 @@ class MemorySlave:
         self.hold_responses = False
         self.hold_lines = set()
         self.read_errors_once = False
+        self.read_gate = None
+        self.gated_at = None
+        self.gate_event = Event()
         self.read_event = Event()
         self.response_event = Event()
         cocotb.start_soon(self._accept_reads())
@@ -126,6 +129,17 @@ class MemorySlave:
     def hold_reads(self, hold):
         self.ar.clear_pause_generator()
         self.ar.pause = hold
+
+    def gate_reads(self, stop):
+        """Hold back read data from the first beat whose line stop(line) accepts, with
+        every beat behind it, until release_reads."""
+        self.read_gate = stop
+        self.gated_at = None
+        self.gate_event.clear()
+
+    def release_reads(self):
+        self.read_gate = None
+        self.gate_event.set()
 
     def hold_writes(self, hold, lines=()):
         """Hold every write response, or with lines, the response of the burst that writes
@@ -194,6 +208,10 @@ class MemorySlave:
             failed = False
             for beat in range(beats):
                 line = address + BEAT_BYTES * beat
+                if self.read_gate is not None and self.read_gate(line):
+                    self.gated_at = line
+                    while self.read_gate is not None:
+                        await self.gate_event.wait()
                 response = in_ranges(self.read_errors, line)
                 failed = failed or response is not None
                 data = int.from_bytes(self.memory.read(line, BEAT_BYTES), "little") if response is None else GARBAGE
@@ -265,6 +283,9 @@ class PortMonitor:
         self.max_writes = 0
         self.acknowledged = set()
         self.issued = set()
+        self.reads_done = []
+        self.watched = {}
+        self.data_beat = 0
         self.reset_cycles = 0
         cocotb.start_soon(self._run())
 
@@ -297,6 +318,7 @@ class PortMonitor:
                     if self.value(name):
                         self._error(f"{name} high in reset")
                 held, in_burst, was_reset = {}, False, True
+                self.data_beat = 0
                 self.reads_in_flight.clear()
                 self.ring_reads_in_flight = 0
                 self.writes_waiting.clear()
@@ -335,11 +357,17 @@ class PortMonitor:
                 identifier, response, last = self.value("rid"), self.value("rresp"), self.value("rlast")
                 if response >= cpe.SLVERR:
                     self.read_errors.append((cycle, identifier))
+                if identifier == READ_ID_DATA and self.reads_in_flight:
+                    line = self.reads_in_flight[0] + BEAT_BYTES * self.data_beat
+                    if line in self.watched:
+                        self.watched[line] = cycle
+                    self.data_beat += 1
                 if last:
                     if identifier == READ_ID_RING and self.ring_reads_in_flight:
                         self.ring_reads_in_flight -= 1
                     elif identifier == READ_ID_DATA and self.reads_in_flight:
-                        self.reads_in_flight.popleft()
+                        self.reads_done.append((cycle, self.reads_in_flight.popleft()))
+                        self.data_beat = 0
                     else:
                         self.stale_responses += 1
 
@@ -381,8 +409,72 @@ class PortMonitor:
         if waiting:
             self._error(f"status block {address:#x} issued before the responses of {len(waiting)} LLR lines")
 
+    def watch_line(self, address):
+        """Note the cycle in which the group read beat of this line is taken."""
+        self.watched[address] = None
+
     def status_time(self, address):
         return next((cycle for cycle, start, beats, _ in self.responses if start == address), None)
+
+
+# Ingest probe
+
+
+def find_instance(root, name, depth=4):
+    """The first instance called name below root, searched level by level."""
+    level = [root]
+    for _ in range(depth):
+        below = []
+        for handle in level:
+            found = getattr(handle, name, None)
+            if found is not None:
+                return found
+            below += [child for child in handle if hasattr(child, "_sub_handles")]
+        level = below
+    raise AttributeError(f"no instance {name} within {depth} levels")
+
+
+class IngestProbe:
+    """Packets taken by ingest on both streams from the DMA, read from its bound checker.
+
+    The CPE ports do not show where ingest stands inside a job's input, so the abort
+    cases read the checker's copy of the two stream handshakes to place and report
+    their abort points.
+    """
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.checker = find_instance(dut.u_top, "u_ingest_checker")
+        self.packets = {"ch": [], "re": []}
+        cocotb.start_soon(self._run())
+
+    async def _run(self):
+        checker = self.checker
+        while True:
+            await FallingEdge(self.dut.clk)
+            await ReadOnly()
+            if not int(self.dut.rst_n.value):
+                continue
+            for name in ("ch", "re"):
+                valid, ready = (int(getattr(checker, f"{name}_{signal}").value) for signal in ("tvalid", "tready"))
+                if not (valid and ready):
+                    continue
+                packets = self.packets[name]
+                if not packets or packets[-1]["end"] is not None:
+                    header = pk.parse_header(int(getattr(checker, f"{name}_tdata").value))
+                    packets.append(
+                        {"job_id": header.job_id, "group": header.group_index, "start": cycle_now(), "end": None}
+                    )
+                if int(getattr(checker, f"{name}_tlast").value):
+                    packets[-1]["end"] = cycle_now()
+
+    def job_packets(self, stream, job_id, cycle):
+        """(group, taken whole) of the job's packets whose header was taken by cycle."""
+        return [
+            (packet["group"], packet["end"] is not None and packet["end"] <= cycle)
+            for packet in self.packets[stream]
+            if packet["job_id"] == job_id and packet["start"] <= cycle
+        ]
 
 
 # Environment
@@ -399,6 +491,7 @@ class CpeEnv(TopEnv):
         self.model = cpe.CpeModel()
         self.received = []
         self.errors = []
+        self.violations = []
         self.next_id = 1
         self.abort_cycle = 0
         self.next_address = BUFFER_BASE

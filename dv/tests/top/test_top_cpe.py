@@ -9,8 +9,8 @@ import pytest
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 import pmd_sim
-from pmd_cpe_env import READ_ID_RING, CpeEnv, draw_groups
-from pmd_env import cycle_now, random_labels
+from pmd_cpe_env import BEAT_BYTES, READ_ID_RING, CpeEnv, IngestProbe, draw_groups
+from pmd_env import cycle_now, overflow_last_re, random_labels
 from pmd_model import cpe, fixed
 from pmd_model import packets as pk
 
@@ -24,6 +24,8 @@ RE_INTERVAL = 8
 FAULT_BOUND = 2000
 THROUGHPUT_READ_LATENCY = 64
 ABORT_REACTION = 4
+RECORD_WAIT = 20000
+OVERFLOW_GROUPS = 6
 FORCE_LMMSE = fixed.DET_LMMSE
 FORCE_KBEST = fixed.DET_KBEST
 AUTO = fixed.DET_AUTO
@@ -465,6 +467,181 @@ async def abort_while_writing(dut):
     await env.run(body(), 40000)
 
 
+# Abort with begun packets held
+
+
+def job_lines(job, groups):
+    """Lines of the channel and RE buffers of the given groups of a job."""
+    lines = []
+    for index in groups:
+        channel = job.channel_addr + index * cpe.channel_bytes(job.layers)
+        received = job.re_addr + index * cpe.re_bytes(job.res)
+        lines += range(channel, channel + cpe.channel_bytes(job.layers), BEAT_BYTES)
+        lines += range(received, received + cpe.re_bytes(job.res), BEAT_BYTES)
+    return lines
+
+
+def abort_gate(job, point):
+    """A read data gate that stops at the chosen point of the job's first group."""
+    if point == "channel packet":
+        target = job.channel_addr + 8 * BEAT_BYTES
+        return lambda line: line == target
+    if point == "RE packet":
+        target = job.re_addr + 40 * BEAT_BYTES
+        return lambda line: line == target
+    waiting = set(job_lines(job, [0]))
+
+    def after_first_group(line):
+        if not waiting:
+            return True
+        waiting.discard(line)
+        return False
+
+    return after_first_group
+
+
+def check_abort_point(probe, job_id, point, cycle):
+    channel = probe.job_packets("ch", job_id, cycle)
+    received = probe.job_packets("re", job_id, cycle)
+    shown = f"channel packets {channel}, RE packets {received} (group, whole)"
+    if point == "channel packet":
+        assert (0, False) in channel, f"abort not inside channel packet 0: {shown}"
+    elif point == "RE packet":
+        assert (0, False) in received, f"abort not inside RE packet 0: {shown}"
+    else:
+        assert (0, True) in channel and (0, True) in received, f"group 0 not read whole at the abort: {shown}"
+        later = [group for group, whole in received if group > 0 and whole and (group, True) in channel]
+        assert not later, f"groups {later} read whole at the abort: {shown}"
+    return shown
+
+
+async def abort_flush(env, point, reuse):
+    """Abort a running job while read data of its begun packets is held, pop its record,
+    submit the next job, and only then let the held data arrive."""
+    dut = env.dut
+    aborted = descriptor(env, layers=8, modulation=1, group_rbs=4, group_count=4)
+    env.place(aborted, draw_groups(env.rng, aborted), near_page_end=False)
+    env.slave.gate_reads(abort_gate(aborted, point))
+    await env.submit(aborted)
+    await wait_until(env, lambda: env.slave.gated_at is not None, 5000, "held read data")
+    if point == "between groups":
+        packets = env.probe.job_packets
+        taken = lambda: all((0, True) in packets(name, aborted.job_id, cycle_now()) for name in ("ch", "re"))  # noqa: E731
+        await wait_until(env, taken, 2000, "group 0 taken whole")
+    await env.cycles(64)
+
+    # Abort with reads outstanding and begun packets not taken
+    outstanding = len(env.monitor.reads_in_flight)
+    assert outstanding, "no group read outstanding at the abort"
+    await env.abort(aborted.job_id, started=True)
+    shown = check_abort_point(env.probe, aborted.job_id, point, env.abort_cycle + 2)
+    dut._log.info("%s: job %d aborted with %d reads outstanding, %s", point, aborted.job_id, outstanding, shown)
+
+    # Pop the record while the data is still held, where the block allows it
+    for _ in range(RECORD_WAIT // 16):
+        if await env.read(pk.COMPLETION_LEVEL) & 7:
+            break
+        await env.cycles(16)
+    held = await env.read(pk.COMPLETION_LEVEL) & 7 > 0
+    if not held:
+        dut._log.info("%s: no record of job %d while its read data was held", point, aborted.job_id)
+        env.slave.release_reads()
+        await env.wait_records(1)
+    counts = env.settle_abort(aborted.job_id)
+    dut._log.info(ABORT_SUMMARY, aborted.job_id, *counts)
+    await env.pop_available()
+
+    # Submit the next job, then release the aborted job's data
+    fields = {"job_id": aborted.job_id} if reuse else {}
+    following = descriptor(env, layers=6, modulation=2, group_rbs=4, group_count=2, **fields)
+    await env.start_job(following)
+    released = cycle_now()
+    env.slave.release_reads()
+    await env.drain()
+
+    # The next job reads only once the aborted job's reads are all answered
+    lines = set(job_lines(aborted, range(aborted.group_count)))
+    answered = [cycle for cycle, address in env.monitor.reads_done if address in lines]
+    first = job_reads(env, following)[0][0]
+    late = job_reads(env, aborted, after=env.abort_cycle + ABORT_REACTION)
+    assert not late, f"{len(late)} reads of the aborted job issued after the abort, first at cycle {late[0][0]}"
+    assert first > max(answered), f"job {following.job_id} read at cycle {first}, before the answer at {max(answered)}"
+    await env.check_registers(exact_first=(pk.FAULT_ABORTED, aborted.job_id, 0))
+    await env.clear_faults()
+    dut._log.info(
+        "%s: job %d (%s ID) bit-exact, record popped %s, data released at cycle %d, its first read at %d",
+        point, following.job_id, "same" if reuse else "another", "while held" if held else "after release",
+        released, first,
+    )  # fmt: skip
+
+
+async def abort_flush_case(dut, point):
+    env = await start(dut, read_latency=32)
+    env.probe = IngestProbe(dut)
+
+    async def body():
+        for reuse in (True, False):
+            await abort_flush(env, point, reuse)
+
+    await env.run(body(), 80000)
+
+
+@cocotb.test()
+async def abort_flush_channel_packet(dut):
+    await abort_flush_case(dut, "channel packet")
+
+
+@cocotb.test()
+async def abort_flush_re_packet(dut):
+    await abort_flush_case(dut, "RE packet")
+
+
+@cocotb.test()
+async def abort_flush_between_groups(dut):
+    await abort_flush_case(dut, "between groups")
+
+
+@cocotb.test()
+async def abort_drained_read_error(dut):
+    # Fail a read that is in flight at the abort, so that its data is drained after it
+    env = await start(dut, read_latency=128)
+
+    async def body():
+        running = descriptor(env, layers=8, modulation=1, group_rbs=4, group_count=3)
+        env.place(running, draw_groups(env.rng, running), near_page_end=False)
+        failing = running.re_addr + 40 * BEAT_BYTES
+        for errors in (env.slave.read_errors, env.model.read_errors):
+            errors.append(error_range(failing, cpe.SLVERR))
+        await env.submit(running)
+        covering = lambda: any(  # noqa: E731
+            address <= failing < address + 16 * beats for _, identifier, address, beats in env.monitor.reads
+        )
+        await wait_until(env, covering, 5000, "read of the failing line")
+        await env.abort(running.job_id, started=True)
+
+        # Clear the capture of the abort before the error response arrives
+        await env.write(pk.FAULT_CAPTURE, 1)
+        cleared = cycle_now()
+        await wait_until(env, lambda: env.monitor.read_errors, 2000, "error response")
+        await env.wait_records(1)
+        answered = env.monitor.read_errors[0][0]
+        assert answered > cleared, f"error response at cycle {answered}, before the capture was cleared at {cleared}"
+        counts = env.settle_abort(running.job_id)
+        dut._log.info(ABORT_SUMMARY, running.job_id, *counts)
+        following = descriptor(env, layers=3, modulation=2, group_count=2)
+        await env.start_job(following)
+        await env.drain()
+        bus_errors = await env.read(pk.fault_count_address(pk.FAULT_BUS_ERROR))
+        assert bus_errors == 1, f"FAULT_COUNT BUS_ERROR {bus_errors} after one failing drained read"
+        await env.check_registers(exact_first=(pk.FAULT_BUS_ERROR, running.job_id, 0))
+        dut._log.info(
+            "error response at cycle %d, %d cycles after the abort, captured for job %d group 0, no group carries it",
+            answered, answered - env.abort_cycle, running.job_id,
+        )  # fmt: skip
+
+    await env.run(body(), 40000)
+
+
 # Write responses and completion
 
 
@@ -681,6 +858,48 @@ async def fault_capture_latency(dut):
     await env.run(body(), 40000)
 
 
+@cocotb.test()
+async def fault_capture_y_overflow(dut):
+    # K=16 and 4-RB groups are the slowest setting, so the overflowing sample sits in the
+    # last RE of the last of six groups, far ahead of its issue to the detector
+    env = await start(dut)
+
+    async def body():
+        await env.write(pk.IRQ_ENABLE, pk.IRQ_FAULT)
+        job = descriptor(
+            env, layers=8, modulation=2, det_mode=FORCE_KBEST, k=16, group_rbs=4, group_count=OVERFLOW_GROUPS
+        )
+        groups = draw_groups(env.rng, job, amplitude=256.0)
+        last = job.group_count - 1
+        groups[last] = overflow_last_re(job, groups[last], "cpe")
+        env.place(job, groups, near_page_end=False)
+        line = job.re_addr + last * cpe.re_bytes(job.res) + (job.res - 1) * cpe.NR * cpe.SAMPLE_BYTES
+        env.monitor.watch_line(line)
+        await env.submit(job)
+        keys = env.model.fault_keys()
+        assert keys == {(pk.FAULT_INPUT_SAT, job.job_id, last)}, f"stimulus gives faults {keys}"
+        flags = model_flags(env, job.job_id)[last]
+        assert "Y_OVERFLOW" in flags and "INPUT_SAT" not in flags, f"group {last} flags {flags}"
+
+        # Time the capture from the R handshake of the beat that holds the sample
+        waited = await env.wait_signal(dut.irq, 1, 20 * FAULT_BOUND)
+        assert waited is not None, f"no fault interrupt within {20 * FAULT_BOUND} cycles"
+        raised = cycle_now()
+        taken = env.monitor.watched[line]
+        assert taken is not None, "fault interrupt before the overflowing sample was read"
+        capture = pk.parse_fault_capture(await env.read(pk.FAULT_CAPTURE))
+        assert capture.valid and capture.key() == (pk.FAULT_INPUT_SAT, job.job_id, last), f"FAULT_CAPTURE {capture}"
+        dut._log.info(
+            "Y_OVERFLOW in the last RE of group %d at K=16: read at cycle %d, interrupt at %d, %d cycles",
+            last, taken, raised, raised - taken,
+        )  # fmt: skip
+        await env.drain()
+        await env.check_registers()
+        assert raised - taken <= FAULT_BOUND, f"captured {raised - taken} cycles after the sample was read"
+
+    await env.run(body(), 60000)
+
+
 # Descriptor ring
 
 
@@ -765,6 +984,162 @@ async def ring_tail_during_fetch(dut):
         dut._log.info("RING_TAIL written during a descriptor read, all three jobs bit-exact")
 
     await env.run(body(), 20000)
+
+
+async def ring_busy_bit(env):
+    return bool(await env.read(pk.RING_CTRL) & cpe.RING_CTRL_BUSY)
+
+
+async def wait_head(env, value, limit=5000):
+    for _ in range(limit // 8):
+        if await env.read(pk.RING_HEAD) == value:
+            return
+        await env.cycles(8)
+    raise AssertionError(f"RING_HEAD did not reach {value} within {limit} cycles")
+
+
+def ring_reads(env, after=0):
+    reads = env.monitor.reads
+    return [(cycle, address) for cycle, identifier, address, _ in reads if identifier == READ_ID_RING and cycle >= after]
+
+
+@cocotb.test()
+async def ring_busy(dut):
+    env = await start(dut, read_latency=96)
+
+    async def body():
+        assert not await ring_busy_bit(env), "BUSY set after reset"
+        await env.ring_setup(8)
+        assert not await ring_busy_bit(env), "BUSY set with the ring enabled and empty"
+
+        # Read RING_CTRL while a descriptor read is in flight
+        job = descriptor(env, layers=2, group_count=1)
+        env.place(job, draw_groups(env.rng, job))
+        await env.ring_push(job)
+        await wait_until(env, lambda: ring_reads(env), 2000, "descriptor read")
+        assert env.monitor.ring_reads_in_flight == 1
+        assert await ring_busy_bit(env), "BUSY clear with a descriptor read in flight"
+        await wait_head(env, 1)
+        assert not await ring_busy_bit(env), "BUSY set once the descriptor entered"
+        await env.write(pk.RING_CTRL, cpe.RING_CTRL_BUSY)
+        assert not await ring_busy_bit(env), "BUSY set by a write"
+        await env.drain()
+        dut._log.info("BUSY set during the descriptor read and clear after it")
+
+        # Take the last slot over APB while a descriptor read is in flight
+        held = [descriptor(env, layers=1, modulation=0, group_count=1) for _ in range(3)]
+        for other in held:
+            await env.start_job(other)
+        await env.wait_records(3)
+        fetched = descriptor(env, layers=3, group_count=1)
+        env.place(fetched, draw_groups(env.rng, fetched))
+        env.ring_store(fetched)
+        env.ring_tail = (env.ring_tail + 1) % 16
+        issued = len(ring_reads(env))
+        await env.write(pk.RING_TAIL, env.ring_tail)
+        await wait_until(env, lambda: len(ring_reads(env)) > issued, 2000, "second descriptor read")
+        submitted = descriptor(env, layers=2, group_count=1)
+        await env.start_job(submitted)
+        env.model.write_tail(env.ring_tail)
+        await wait_until(env, lambda: env.monitor.ring_reads_in_flight == 0, 2000, "descriptor data")
+        await env.cycles(100)
+        assert await env.read(pk.RING_HEAD) == 1, "ring descriptor entered with no free slot"
+        assert await ring_busy_bit(env), "BUSY clear while a fetched descriptor waits for a slot"
+        await env.drain()
+        assert await env.read(pk.RING_HEAD) == 2
+        assert not await ring_busy_bit(env), "BUSY set after the waiting descriptor entered"
+        await env.check_registers()
+        dut._log.info("BUSY set while descriptor %d waited for a slot, clear after it entered", fetched.job_id)
+
+    await env.run(body(), 30000)
+
+
+@cocotb.test()
+async def ring_move(dut):
+    env = await start(dut, read_latency=96)
+    moved_base = (1 << 32) | 0x0090_0000
+
+    async def fetch_one():
+        job = descriptor(env, layers=2, group_count=1)
+        env.place(job, draw_groups(env.rng, job))
+        await env.ring_push(job)
+        await wait_head(env, env.ring_tail)
+
+    async def disable_and_wait():
+        await env.write(pk.CTRL, 0)
+        env.model.write_ctrl(0)
+        for _ in range(200):
+            if not await ring_busy_bit(env):
+                return
+            await env.cycles(4)
+        raise AssertionError("BUSY still set 800 cycles after RING_ENABLE was cleared")
+
+    async def enable():
+        await env.write(pk.CTRL, cpe.CTRL_RING_ENABLE)
+        env.model.write_ctrl(cpe.CTRL_RING_ENABLE)
+
+    async def write_tail(value):
+        env.ring_tail = value
+        await env.write(pk.RING_TAIL, value)
+        env.model.write_tail(value)
+
+    async def body():
+        await env.ring_setup(4)
+
+        # Write each ring register with its own value and check that RING_HEAD clears
+        writes = {
+            "RING_BASE_LO": (pk.RING_BASE_LO, lambda value: env.model.write_ring_base(low=value)),
+            "RING_BASE_HI": (pk.RING_BASE_HI, lambda value: env.model.write_ring_base(high=value)),
+            "RING_SIZE": (pk.RING_SIZE, env.model.write_ring_size),
+        }
+        for name, (address, mirror) in writes.items():
+            await enable()
+            await fetch_one()
+            await fetch_one()
+            await env.drain()
+            await disable_and_wait()
+            value = await env.read(address)
+            await env.write(address, value)
+            mirror(value)
+            head = await env.read(pk.RING_HEAD)
+            assert head == 0 == env.model.ring["head"], f"RING_HEAD {head} after a write of {name}"
+            await write_tail(0)
+            dut._log.info("RING_HEAD cleared by a write of %s", name)
+
+        # Start a descriptor read, then move the ring as firmware must
+        await enable()
+        job = descriptor(env, layers=4, group_count=1)
+        env.place(job, draw_groups(env.rng, job))
+        issued = len(ring_reads(env))
+        await env.ring_push(job)
+        await wait_until(env, lambda: len(ring_reads(env)) > issued, 2000, "descriptor read")
+        assert env.monitor.ring_reads_in_flight == 1
+        await disable_and_wait()
+        assert await env.read(pk.RING_HEAD) == 1, "the descriptor read in flight did not enter"
+        moved = cycle_now()
+        await env.write(pk.RING_BASE_LO, moved_base & 0xFFFFFFFF)
+        await env.write(pk.RING_BASE_HI, moved_base >> 32)
+        await env.write(pk.RING_SIZE, 8)
+        env.model.write_ring_base(low=moved_base & 0xFFFFFFFF, high=moved_base >> 32)
+        env.model.write_ring_size(8)
+        assert await env.read(pk.RING_HEAD) == 0, "RING_HEAD not cleared by the move"
+        await write_tail(0)
+        jobs = [descriptor(env, layers=layers, modulation=2, group_count=2) for layers in (8, 3, 5)]
+        for index, job in enumerate(jobs):
+            env.place(job, draw_groups(env.rng, job))
+            env.ring_store(job, index)
+        await write_tail(len(jobs))
+        await enable()
+        await env.drain()
+        head = await env.read(pk.RING_HEAD)
+        assert head == env.model.ring["head"] == len(jobs), f"RING_HEAD {head} after the moved ring"
+        outside = [address for _, address in ring_reads(env, moved) if not moved_base <= address < moved_base + 8 * 64]
+        assert not outside, f"descriptor reads outside the moved ring: {[hex(address) for address in outside]}"
+        await env.check_registers()
+        moved_jobs = [job.job_id for job in jobs]
+        dut._log.info("ring moved to %#x with a read in flight, jobs %s bit-exact", moved_base, moved_jobs)
+
+    await env.run(body(), 40000)
 
 
 @cocotb.test()
@@ -1007,6 +1382,13 @@ CASES = {
     "write_errors": None,
     "descriptor_read_error": None,
     "fault_capture_latency": None,
+    "fault_capture_y_overflow": None,
+    "abort_flush_channel_packet": None,
+    "abort_flush_re_packet": None,
+    "abort_flush_between_groups": None,
+    "abort_drained_read_error": None,
+    "ring_busy": None,
+    "ring_move": None,
     "ring_wrap_size_1": None,
     "ring_wrap_size_256": None,
     "ring_tail_during_fetch": None,
