@@ -62,6 +62,25 @@ def draw_job(rng, descriptor, snr_db=20.0, correlation="uncorrelated", amplitude
     ]
 
 
+def overflow_last_re(job, group, build):
+    """Put the group's only received-sample overflow in antenna 0 of its last RE.
+
+    The sample takes the smallest value that overflows after the exponent shift, so no
+    other sample of the group may overflow and none may be at full scale.
+    """
+    h_re, h_im, y_re, y_im = (np.array(part, dtype=np.int64) for part in group)
+    e = int(fixed.normalize(h_re, h_im, job.sigma, job.modulation)["e"])
+    shift = e + fixed.MOD_SHIFT[job.modulation]
+    limit = 1 << (fixed.BUILDS[build]["y_w"] - 1)
+    value = -(-limit >> shift)
+    assert value < (1 << 15) - 1, f"exponent {e}: no 16-bit sample overflows"
+    y_re[-1, 0] = value
+    over = fixed.scale_y(y_re, y_im, e, job.modulation, fixed.BUILDS[build]["y_w"])[2]
+    full = sum(int(fixed.full_scale_count(part)) for part in (h_re, h_im, y_re, y_im))
+    assert (over, full) == (1, 0), f"group has {over} overflowing and {full} full-scale components"
+    return h_re, h_im, y_re, y_im
+
+
 def quantize(values):
     return np.clip(np.round(values), -32768, 32767).astype(np.int64)
 

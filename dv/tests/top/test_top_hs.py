@@ -11,7 +11,7 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 from cocotbext.axi import AxiStreamFrame
 
 import pmd_sim
-from pmd_env import TopEnv, cycle_now, describe_mismatch, draw_job, random_labels
+from pmd_env import TopEnv, cycle_now, describe_mismatch, draw_job, overflow_last_re, random_labels
 from pmd_model import fixed
 from pmd_model import packets as pk
 
@@ -23,6 +23,7 @@ RANDOM_JOBS = SOAK_JOBS or 8
 THROUGHPUT_GROUPS = 64 if SOAK_JOBS else 40
 TARGET_CYCLES_PER_RE = 4.0
 FAULT_BOUND = 2000
+OVERFLOW_GROUPS = 8
 FORCE_LMMSE = fixed.DET_LMMSE
 FORCE_KBEST = fixed.DET_KBEST
 AUTO = fixed.DET_AUTO
@@ -1422,6 +1423,51 @@ async def fault_capture_latency(dut):
 
 
 @cocotb.test()
+async def fault_capture_y_overflow(dut):
+    # K=16 and 4-RB groups are the slowest setting, so the overflowing sample sits in the
+    # last RE of the last of eight groups, far ahead of its issue to the detector
+    env = await start(dut)
+
+    async def body():
+        await env.write(pk.IRQ_ENABLE, pk.IRQ_FAULT)
+        ports = env.watch_ports()
+        job = descriptor(
+            env, layers=4, modulation=2, det_mode=FORCE_KBEST, k=16, group_rbs=4, group_count=OVERFLOW_GROUPS
+        )
+        groups = draw_job(env.rng, job, amplitude=512.0)
+        last = job.group_count - 1
+        groups[last] = overflow_last_re(job, groups[last], "hs")
+        await env.submit(job)
+        env.send_job(job, groups)
+        keys = env.model.fault_keys()
+        assert keys == {(pk.FAULT_INPUT_SAT, job.job_id, last)}, f"stimulus gives faults {keys}"
+        flags = model_flags(env, job.job_id)[last]
+        assert "Y_OVERFLOW" in flags and "INPUT_SAT" not in flags, f"group {last} flags {flags}"
+
+        # Time the capture from the handshake of the RE beat that holds the sample
+        waited = await env.wait_signal(dut.irq, 1, 20 * FAULT_BOUND)
+        assert waited is not None, f"no fault interrupt within {20 * FAULT_BOUND} cycles"
+        raised = cycle_now()
+        packet = ports.packet("re", job.job_id, last)
+        assert packet is not None, "fault interrupt before the RE packet of the group arrived"
+        beat = 1 + (job.res - 1) * pk.NR // 2
+        first = ports.beats["re"].index(packet["start"])
+        assert len(ports.beats["re"]) > first + beat, "fault interrupt before the overflowing sample arrived"
+        taken = ports.beats["re"][first + beat]
+        capture = pk.parse_fault_capture(await env.read(pk.FAULT_CAPTURE))
+        assert capture.valid and capture.key() == (pk.FAULT_INPUT_SAT, job.job_id, last), f"FAULT_CAPTURE {capture}"
+        dut._log.info(
+            "Y_OVERFLOW in the last RE of group %d at K=16: taken at cycle %d, interrupt at %d, %d cycles",
+            last, taken, raised, raised - taken,
+        )  # fmt: skip
+        await env.drain()
+        await env.check_registers()
+        assert raised - taken <= FAULT_BOUND, f"captured {raised - taken} cycles after the sample was taken"
+
+    await env.run(body(), 60000)
+
+
+@cocotb.test()
 async def fault_capture_abort(dut):
     env = await start(dut)
     latencies = {}
@@ -1787,6 +1833,7 @@ CASES = {
     "meet_duplicate_id": None,
     "meet_abort_last_status": None,
     "fault_capture_latency": None,
+    "fault_capture_y_overflow": None,
     "fault_capture_abort": None,
     "reset_mid_traffic": None,
     "submit_overflow": None,
