@@ -8,6 +8,7 @@ rtl/pmd_grp_info_if.sv
 rtl/pmd_grp_param_if.sv
 rtl/pmd_abort_if.sv
 rtl/pmd_job_if.sv
+rtl/pmd_flush_if.sv
 rtl/pmd_llr_if.sv
 rtl/pmd_qrd_in_if.sv
 rtl/pmd_qrd_out_if.sv
@@ -25,6 +26,7 @@ rtl/pmd_dma_stream_if.sv
 rtl/pmd_dma_group_if.sv
 rtl/pmd_dma_burst_if.sv
 rtl/pmd_dma_buffer_if.sv
+rtl/pmd_ram_1r1w_tile.sv
 rtl/pmd_ram_1r1w.sv
 rtl/pmd_clock_gate.sv
 rtl/pmd_recip.sv

@@ -1024,7 +1024,7 @@ def sources():
     listed = ["rtl/pmd_cpe.f"]
     if (REPO_ROOT / "dv" / "sva" / "pmd_sva.f").is_file():
         listed.append("dv/sva/pmd_sva.f")
-    return listed + ["dv/tests/top/pmd_top_cpe_tb.sv"]
+    return listed + ["dv/macros/pmd_macros.f", "dv/tests/top/pmd_top_cpe_tb.sv"]
 
 
 @pytest.mark.parametrize(

@@ -18,10 +18,13 @@ SOURCES = [
     "rtl/pmd_axis_if.sv",
     "rtl/pmd_fault_if.sv",
     "rtl/pmd_job_if.sv",
+    "rtl/pmd_flush_if.sv",
     "rtl/pmd_ring_if.sv",
     "rtl/pmd_dma_ar_if.sv",
     "rtl/pmd_dma_r_if.sv",
     "rtl/pmd_dma_stream_if.sv",
+    "dv/macros/pmd_macros.f",
+    "rtl/pmd_ram_1r1w_tile.sv",
     "rtl/pmd_ram_1r1w.sv",
     "rtl/pmd_dma_ring.sv",
     "rtl/pmd_dma_arbiter.sv",
@@ -326,6 +329,7 @@ class Bench:
         self.abort_pulse = None
         self.abort_trigger = None
         self.read_side_valid = []
+        self.flush_busy = {}
 
     async def start(self):
         dut = self.dut
@@ -364,6 +368,7 @@ class Bench:
                                 int(dut.fault_group_index.value), self.cycle))
         self.read_side_valid.append(int(dut.ring_fault.valid.value) or
                                     int(dut.read_fault.valid.value))
+        self.flush_busy[self.cycle] = int(dut.flush_busy.value)
 
         # Streams
         for sink in self.sinks.values():
@@ -802,7 +807,8 @@ async def _abort_case(bench, job, after, trigger, what):
     abort_cycle = bench.aborts[-1][0]
     bench.job_pulse = after
     await bench.step()
-    await bench.run_until(lambda: not int(dut.u_read.cut.value), 20000, f"{what}: drain")
+    await bench.run_until(lambda: not int(dut.flush_busy.value), 20000, f"{what}: drain")
+    flush_end = bench.cycle
     last_old_beat = max(cycle for cycle, rid, _ in bench.r_beats if rid == ID_DATA)
     await bench.run_until(lambda: all(len(bench.sinks[k].packets) > first[k] and
                                       bench.sinks[k].packets[-1]["header"] & 0xFF == after.job_id
@@ -861,6 +867,18 @@ async def _abort_case(bench, job, after, trigger, what):
         dut._log.info("%s: stream %d carried %d of %d packets of the aborted job", what, kind,
                       len(cut), job.groups)
     bench.check_packets([after], {k: len(bench.sinks[k].packets) - after.groups for k in first})
+
+    # The flush holds ingest off from the cycle after the abort until the last packet begun
+    # has ended and the last read issued for the job has arrived
+    last_cut_beat = max((p["end"] for kind in (CHANNEL, RE)
+                         for p in bench.sinks[kind].packets[first[kind]:]
+                         if p["header"] & 0xFF == job.job_id), default=abort_cycle)
+    held_until = max(last_cut_beat, last_old_beat)
+    low = [c for c in range(abort_cycle + 1, held_until + 1) if not bench.flush_busy[c]]
+    assert not low, f"{what}: flush low at cycles {low[:5]} before the job's input was complete"
+    assert flush_end > held_until, f"{what}: flush ended at {flush_end}, input ended at {held_until}"
+    dut._log.info("%s: flush from cycle %d to %d, last beat of the aborted job at %d", what,
+                  abort_cycle + 1, flush_end, held_until)
     return filled
 
 

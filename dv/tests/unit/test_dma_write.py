@@ -719,6 +719,8 @@ SOURCES = [
     "rtl/pmd_dma_group_if.sv",
     "rtl/pmd_dma_burst_if.sv",
     "rtl/pmd_dma_buffer_if.sv",
+    "dv/macros/pmd_macros.f",
+    "rtl/pmd_ram_1r1w_tile.sv",
     "rtl/pmd_ram_1r1w.sv",
     "rtl/pmd_dma_write_fifo.sv",
     "rtl/pmd_dma_write_pack.sv",
