@@ -41,6 +41,7 @@ Core ports
 Both tops instantiate ``pmd_core`` with the same ports. The CPE top places ``pmd_dma``
 between the core and the AXI4 master, and the handset top wires the core to its streams.
 
+================ ==================== ==================================================
 Port             Interface            Use
 ================ ==================== ==================================================
 ``ch``, ``re``   ``pmd_axis_if``      Channel and RE packets. ``tuser`` marks a read error
@@ -48,6 +49,8 @@ Port             Interface            Use
 ``llr``          ``pmd_axis_if``      LLR and status beats. ``tuser`` is an ``llr_user_t``
                                       with the status marker, slot and group index
 ``job``          ``pmd_job_if``       Job start and abort, seen by the DMA as a monitor
+``flush``        ``pmd_flush_if``     ``busy`` while the DMA drains an aborted job (tied
+                                      low in the handset)
 ``group_status`` ``pmd_status_if``    One pulse per status beat that leaves the packer
 ``retired``      ``pmd_status_if``    One pulse per group whose status has left the block
 ``ring``         ``pmd_ring_if``      Ring registers and the ring descriptor submit
@@ -182,6 +185,14 @@ with ``done_cut`` once the normalizer is idle, so every group it read holds a co
 then, and the job queue finishes the job when the packer reports that its slot holds no
 context and no status of the slot is pending.
 
+In the CPE the input of the aborted job does not stop at once, because the DMA completes
+the packets it has begun. While ingest is ending the job and ``busy`` is high on
+``pmd_flush_if``, it pops every beat of both input buffers without classifying it, and
+after ``busy`` falls it goes on until both buffers are empty. Only then does it raise done
+and take the next job, so no beat of the aborted job can be matched against a later job
+that reuses its ID. In the handset ``busy`` is tied low and the job ends as soon as the
+normalizer is idle, leaving any later packets of the job to the stray rules.
+
 Latencies and intervals
 -----------------------
 
@@ -277,9 +288,11 @@ of the packet's beats, shown on ``tlast``.
 When an abort hits the job that the engine holds, it stops issuing and both streams drain.
 A stream that has offered a header keeps taking the reserved beats of that packet, and once
 nothing reserved is left it sends the rest of the packet as zero beats. Everything else
-that arrives is dropped, and the packet queue is cleared. The engine takes the next job
-once both streams are empty and no burst is in flight. A job that starts during the drain
-waits in a one-entry register, and an abort of that job clears it.
+that arrives is dropped, and the packet queue is cleared. The drain register drives
+``busy`` on ``pmd_flush_if`` and falls once both streams are empty and no burst is in
+flight, which holds ingest in its flush. The engine takes the next job after that. A job
+can start during a drain only when the abort hit a job whose input ingest had already
+finished, and it then waits in a one-entry register, which an abort of that job clears.
 
 The ring unit reads one descriptor at a time and holds it on the submit path until the
 register file accepts it. After a failed read it waits until HALTED is set before it may

@@ -52,7 +52,8 @@ Test                    Stimulus and checks
                         placeholders, abort before, at and after the last status beat, reset
 ``test_ingest``         Random jobs with resync cases (stray, surplus, missing, short and
                         long packets, wrong type), sustained group rate, context, credit and
-                        RE buffer limits, reset in mid-packet; values against the model
+                        RE buffer limits, reset in mid-packet, abort in mid-packet with the
+                        DMA flush and a next job that reuses the ID; values against the model
 ``test_qrd``            Bit-exact R, Q1H and perm for every layer count and channel type,
                         singular channels, zero layer, rank threshold, initiation interval,
                         random handshakes, reset, and checker probes
@@ -70,7 +71,8 @@ Test                    Stimulus and checks
                         during a fetch, slot and enable changes, a failed descriptor read and
                         its restart, group reads against memory with throttled AR and R,
                         read errors, 4 KB splits, sustained rate at read latency 64 and 128,
-                        abort in mid-job, reset in mid-traffic, fault merge order
+                        abort in mid-job with the flush held until the job's input is
+                        complete, reset in mid-traffic, fault merge order
 ``test_dma_write``      CPE write engine against a small AXI write slave: LLR layout and
                         padding for every modulation and layer count, large group indices,
                         4 KB splits, held responses, SLVERR on LLR bursts and status blocks,

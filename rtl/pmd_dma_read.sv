@@ -6,6 +6,7 @@ module pmd_dma_read
     input logic                   clk,
     input logic                   rst_n,
           pmd_job_if.monitor      job,
+          pmd_flush_if.dma        flush,
           pmd_dma_ar_if.requester ar,
           pmd_dma_r_if.sink       r,
           pmd_axis_if.source      ch,
@@ -150,6 +151,9 @@ module pmd_dma_read
 
   assign ch_control.cut = cut;
   assign re_control.cut = cut;
+
+  // Ingest drops every beat and starts no job until the drain is over
+  assign flush.busy = cut;
 
   // Size the next burst: at most 16 beats, within the packet and the 4 KB page
   assign burst_addr = to_re ? re_addr : ch_addr;

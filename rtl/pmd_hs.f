@@ -7,6 +7,7 @@ rtl/pmd_grp_info_if.sv
 rtl/pmd_grp_param_if.sv
 rtl/pmd_abort_if.sv
 rtl/pmd_job_if.sv
+rtl/pmd_flush_if.sv
 rtl/pmd_llr_if.sv
 rtl/pmd_qrd_in_if.sv
 rtl/pmd_qrd_out_if.sv

@@ -14,6 +14,7 @@ module pmd_ingest #(
     pmd_axis_if.sink       ch,
     pmd_axis_if.sink       re,
     pmd_job_if.ingest      job,
+    pmd_flush_if.ingest    flush,
     pmd_qrd_in_if.source   qrd,
     pmd_grp_info_if.source info,
     pmd_release_if.sink    release_bus,
@@ -70,6 +71,8 @@ module pmd_ingest #(
   logic                            abort_cut;
   logic                            ending;
   logic                            end_done;
+  logic                            flush_seen;
+  logic                            flushing;
 
   // Current group
   logic                            group_open;
@@ -240,9 +243,9 @@ module pmd_ingest #(
         (re_payload_take && (re_head_last != re_final));
 
     ch_pop = ch_stray_drop || (decide && (ch_class == CLASS_MATCH)) || ch_payload_take ||
-        ch_drop_take;
+        ch_drop_take || flushing;
     re_pop = re_stray_drop || (decide && (re_class == CLASS_MATCH)) || re_payload_take ||
-        re_drop_take;
+        re_drop_take || flushing;
   end
 
   // A read error zeroes the group's output as a malformed packet does
@@ -258,7 +261,21 @@ module pmd_ingest #(
   assign abort_hit = job.abort_valid && job_active && !ending && job.abort_slot == job_slot &&
       !(close && job_last_group);
   assign abort_cut = abort_hit && group_open && !close;
-  assign end_done = ending && record_ready;
+
+  // Drop every beat while the DMA flushes an aborted job, and then empty the input buffers
+  // The DMA offers nothing more once its flush has ended, so the buffers only drain. The
+  // handset ties busy low, which leaves its input buffers to the stray rules.
+  assign flushing = ending && (flush.busy || flush_seen);
+  assign end_done = ending && record_ready && !flush.busy &&
+      !(flush_seen && (ch_head_valid || re_head_valid));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || end_done) begin
+      flush_seen <= 1'b0;
+    end else if (ending && flush.busy) begin
+      flush_seen <= 1'b1;
+    end
+  end
 
   // Take jobs, retiring placeholders at once
   assign job.start_ready = rst_n && !job_active;
@@ -341,6 +358,9 @@ module pmd_ingest #(
       group_open      <= 1'b0;
       group_malformed <= 1'b0;
       group_bus_error <= 1'b0;
+    end else if (flushing) begin
+      ch_state <= STREAM_HEAD;
+      re_state <= STREAM_HEAD;
     end else begin
       // A cut group drops the rest of its packets like a malformed one
       ch_state <= stream_next(

@@ -111,6 +111,11 @@ module pmd_top_cpe
       .rst_n(rst_n)
   );
 
+  pmd_flush_if flush (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
   pmd_fault_if fault_dma (
       .clk  (clk),
       .rst_n(rst_n)
@@ -185,6 +190,7 @@ module pmd_top_cpe
       .re          (re),
       .llr         (llr),
       .job         (job),
+      .flush       (flush),
       .group_status(group_status),
       .retired     (retired),
       .ring        (ring),
@@ -197,6 +203,7 @@ module pmd_top_cpe
       .axi         (axi),
       .ring        (ring),
       .job         (job),
+      .flush       (flush),
       .ch          (ch),
       .re          (re),
       .llr         (llr),

@@ -77,6 +77,11 @@ module pmd_top_hs
       .rst_n(rst_n)
   );
 
+  pmd_flush_if flush (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
   pmd_fault_if fault_dma (
       .clk  (clk),
       .rst_n(rst_n)
@@ -119,6 +124,9 @@ module pmd_top_hs
   assign fault_dma.job_id      = '0;
   assign fault_dma.group_index = '0;
 
+  // Without a DMA an abort has nothing to flush, so ingest ends the job at once
+  assign flush.busy            = 1'b0;
+
   pmd_core #(
       .NR         (NR_HS),
       .NT_MAX     (NT_MAX_HS),
@@ -144,6 +152,7 @@ module pmd_top_hs
       .re          (re),
       .llr         (llr),
       .job         (job),
+      .flush       (flush),
       .group_status(status),
       .retired     (status),
       .ring        (ring),

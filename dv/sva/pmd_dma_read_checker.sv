@@ -108,6 +108,11 @@ module pmd_dma_read_checker #(
   assert property (cut |-> !reserve_valid)
   else $error("buffer reserved while the stream drains");
 
+  // An abort flush ends only with the begun packet sent whole and nothing left to arrive
+  a_flush_end_clean :
+  assert property ($fell(cut) |-> !in_packet && !tvalid && occupancy == '0 && reserved == '0)
+  else $error("abort flush ended inside a packet or with read data still due");
+
   // Cover a packet end with a read error and an abort drain
   c_error_packet :
   cover property (handshake && tlast && tuser);

@@ -37,5 +37,13 @@ bind pmd_ingest pmd_ingest_checker #(
     .start_valid    (job.start_valid),
     .start_ready    (job.start_ready),
     .start_withdraw (job.start_withdraw),
-    .done_valid     (job.done_valid)
+    .done_valid     (job.done_valid),
+    .done_cut       (job.done_cut),
+    .flush_busy     (flush.busy),
+    .ending         (ending),
+    .ch_head_valid  (ch_head_valid),
+    .ch_pop         (ch_pop),
+    .re_head_valid  (re_head_valid),
+    .re_pop         (re_pop),
+    .reader_fault   (fault_push[0].valid || fault_push[1].valid || fault_push[2].valid)
 );

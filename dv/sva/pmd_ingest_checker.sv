@@ -47,7 +47,17 @@ module pmd_ingest_checker #(
     input logic start_valid,
     input logic start_ready,
     input logic start_withdraw,
-    input logic done_valid
+    input logic done_valid,
+    input logic done_cut,
+
+    // Abort flush
+    input logic flush_busy,
+    input logic ending,
+    input logic ch_head_valid,
+    input logic ch_pop,
+    input logic re_head_valid,
+    input logic re_pop,
+    input logic reader_fault
 );
 
   import pmd_pkg::*;
@@ -170,6 +180,25 @@ module pmd_ingest_checker #(
   assert property (start_valid && !start_ready |=> start_valid || start_withdraw)
   else $error("job start withdrawn without an abort");
 
+  // Abort flush: every buffered beat is dropped without a fault, and the job ends after it
+  a_flush_drops_channel :
+  assert property (ending && flush_busy && ch_head_valid |-> ch_pop)
+  else $error("channel beat kept during the abort flush");
+
+  a_flush_drops_re :
+  assert property (ending && flush_busy && re_head_valid |-> re_pop)
+  else $error("RE beat kept during the abort flush");
+
+  a_flush_silent :
+  assert property (ending |-> !reader_fault)
+  else $error("packet fault raised while an aborted job ends");
+
+  a_cut_after_flush :
+  assert property (done_valid && done_cut |-> !$past(flush_busy))
+  else $error("aborted job ended while the DMA was still flushing");
+
+  c_flush :
+  cover property (ending && flush_busy && re_head_valid);
   c_ch_stall :
   cover property (ch_tvalid && !ch_tready);
   c_contexts_full :

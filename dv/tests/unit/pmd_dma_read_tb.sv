@@ -51,6 +51,7 @@ module pmd_dma_read_tb
     input logic                     job_placeholder,
     input logic                     job_abort_valid,
     input logic [       SLOT_W-1:0] job_abort_slot,
+    output logic                    flush_busy,
 
     // Packet streams
     output logic              ch_tvalid,
@@ -84,6 +85,10 @@ module pmd_dma_read_tb
       .rst_n(rst_n)
   );
   pmd_job_if job (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  pmd_flush_if flush (
       .clk  (clk),
       .rst_n(rst_n)
   );
@@ -148,6 +153,7 @@ module pmd_dma_read_tb
       .clk  (clk),
       .rst_n(rst_n),
       .job  (job),
+      .flush(flush),
       .ar   (data_ar),
       .r    (data_r),
       .ch   (ch),
@@ -229,6 +235,7 @@ module pmd_dma_read_tb
   assign job.done_valid = 1'b0;
   assign job.done_slot = '0;
   assign job.done_cut = 1'b0;
+  assign flush_busy = flush.busy;
 
   // Streams
   assign ch_tvalid = ch.tvalid;

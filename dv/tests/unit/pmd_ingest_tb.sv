@@ -42,6 +42,12 @@ module pmd_ingest_tb #(
     input  logic [pmd_pkg::SLOTS*pmd_pkg::JOB_ID_W-1:0] job_pending_id,
     output logic                                        job_done_valid,
     output logic [                 pmd_pkg::SLOT_W-1:0] job_done_slot,
+    output logic                                        job_done_cut,
+    input  logic                                        job_abort_valid,
+    input  logic [                 pmd_pkg::SLOT_W-1:0] job_abort_slot,
+
+    // DMA flush after an abort
+    input logic flush_busy,
 
     // QRD input
     output logic                               qrd_valid,
@@ -123,6 +129,10 @@ module pmd_ingest_tb #(
       .clk  (clk),
       .rst_n(rst_n)
   );
+  pmd_flush_if flush (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
   pmd_qrd_in_if #(
       .NR    (NR),
       .NT_MAX(NT_MAX)
@@ -183,6 +193,7 @@ module pmd_ingest_tb #(
       .ch         (ch.sink),
       .re         (re.sink),
       .job        (job.ingest),
+      .flush      (flush.ingest),
       .qrd        (qrd.source),
       .info       (info.source),
       .release_bus(release_bus.sink),
@@ -241,16 +252,18 @@ module pmd_ingest_tb #(
     for (int s = 0; s < SLOTS; s++) begin
       job.pending_id[s] = job_pending_id[JOB_ID_W*s+:JOB_ID_W];
     end
-    job.abort_valid = 1'b0;
-    job.abort_slot  = '0;
+    job.abort_valid = job_abort_valid;
+    job.abort_slot  = job_abort_slot;
   end
 
-  // No job is aborted on this bench
+  // The RE issue sees no abort on this bench, so only groups read before one are issued
   assign abort_bus.job_aborted = '0;
   assign abort_bus.slot_busy   = '0;
   assign job_start_ready       = job.start_ready;
   assign job_done_valid        = job.done_valid;
   assign job_done_slot         = job.done_slot;
+  assign job_done_cut          = job.done_cut;
+  assign flush.busy            = flush_busy;
 
   // QRD side
   assign qrd_valid             = qrd.valid;

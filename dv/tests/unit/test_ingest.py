@@ -25,6 +25,7 @@ SOURCES = [
     "rtl/pmd_axis_if.sv",
     "rtl/pmd_abort_if.sv",
     "rtl/pmd_job_if.sv",
+    "rtl/pmd_flush_if.sv",
     "rtl/pmd_qrd_in_if.sv",
     "rtl/pmd_grp_info_if.sv",
     "rtl/pmd_grp_param_if.sv",
@@ -701,13 +702,13 @@ class Bench:
     def idle_inputs(self):
         dut = self.dut
         for name in ("ch_tvalid", "re_tvalid", "job_start_valid", "qrd_ready", "param_valid",
-                     "ctx_free", "rob_free"):
+                     "ctx_free", "rob_free", "job_abort_valid", "flush_busy"):
             getattr(dut, name).value = 0
         for name in ("ch_tdata", "re_tdata", "ch_tlast", "re_tlast", "ch_tuser", "re_tuser", "job_id", "job_layers",
                      "job_modulation", "job_k", "job_det_mode", "job_bank", "job_sigma",
                      "job_gain", "job_clip", "job_group_rbs", "job_group_count", "job_slot",
                      "job_placeholder", "job_pending_valid", "job_pending_id", "param_ctx",
-                     "param_kbest"):
+                     "param_kbest", "job_abort_slot"):
             getattr(dut, name).value = 0
 
     async def start(self):
@@ -1248,6 +1249,99 @@ async def context_and_credit_limits(dut):
     assert peak == RE_BUF_DEPTH, f"RE buffer peaked at {peak} slots"
 
 
+async def _abort_with_flush(dut, bench, rng, build, release_delay, label):
+    """Abort a job inside its first RE packet while the DMA still sends what it had begun."""
+    aborted_traffic = Traffic(build, rng)
+    aborted = aborted_traffic.job(job_id=5, groups=3)
+    aborted_traffic.group(aborted, 0, channel_style="normal", re_style="normal")
+    aborted_traffic.group(aborted, 1, re=False, channel_style="normal")
+
+    # The next job reuses the ID, and its packets come only once it has started
+    traffic = Traffic(build, rng)
+    traffic.used_ids.add(5)
+    after = traffic.job(groups=2)
+    after.job_id = 5
+    after.slot = 1
+    traffic.full_job(after)
+    expected = Expected(traffic)
+
+    bench.jobs = [aborted, after]
+    bench.channel.load(aborted_traffic.streams[CHANNEL])
+    bench.res.load(aborted_traffic.streams[RE])
+    ingest = dut.u_ingest
+
+    # Abort once ingest is a few beats into the RE payload of group 0
+    while not (int(ingest.group_open.value) and int(ingest.re_state.value) == 1
+               and int(ingest.re_beat.value) >= 3):
+        await bench.step()
+        assert bench.cycle < 20000, f"{label}: group 0 never opened"
+    dut.job_abort_valid.value = 1
+    dut.job_abort_slot.value = aborted.slot
+    await bench.step()
+    abort_cycle = bench.cycle
+    dut.job_abort_valid.value = 0
+    dut.flush_busy.value = 1
+    left = len(bench.channel.beats) + len(bench.res.beats)
+    dut._log.info("%s: abort at cycle %d with %d beats of the job still to send", label,
+                  abort_cycle, left)
+
+    # Play the DMA: hold the flush until every begun packet has been taken, and a while longer
+    released = None
+    after_loaded = None
+    cut_done = None
+    refused = []
+    while after_loaded is None:
+        await bench.step()
+        assert bench.cycle - abort_cycle < 20000, f"{label}: the next job never started"
+        if int(dut.job_done_valid.value) and int(dut.job_done_cut.value):
+            cut_done = bench.cycle
+        if released is None:
+            if bench.cycle > abort_cycle + 2:
+                for name in ("ch_tready", "re_tready"):
+                    if not int(getattr(dut, name).value):
+                        refused.append((bench.cycle, name))
+            assert bench.next_job == 1, f"{label}: next job started during the flush"
+            idle = not (bench.channel.beats or bench.res.beats)
+            if idle:
+                release_delay -= 1
+                if release_delay < 0:
+                    dut.flush_busy.value = 0
+                    released = bench.cycle
+        if bench.next_job == 2:
+            after_loaded = bench.cycle
+            bench.channel.load(traffic.streams[CHANNEL])
+            bench.res.load(traffic.streams[RE])
+    assert not refused, f"{label}: input held off during the flush at {refused[:4]}"
+    assert cut_done is not None and released < cut_done <= after_loaded, (
+        f"{label}: flush released at {released}, input ended at {cut_done}, next job at {after_loaded}"
+    )
+    assert bench.done_slots == [aborted.slot], f"{label}: done slots {bench.done_slots}"
+    assert not bench.info_seen and not bench.ingest_faults, (
+        f"{label}: the aborted job gave {len(bench.info_seen)} groups and faults {bench.ingest_faults}"
+    )
+    dut._log.info("%s: flush released at cycle %d, input ended at %d, next job started at %d",
+                  label, released, cut_done, after_loaded)
+    bench.done_slots.clear()
+
+    # The next job runs as if the aborted one had never sent anything
+    await bench.run(expected, bench.cycle + 40000, label)
+    expected.check(bench, label)
+
+
+@cocotb.test()
+async def abort_flush(dut):
+    """After an abort ingest drops every beat until the flush ends, and the reused ID is clean."""
+    build = _build()
+    rng = random.Random(cocotb.RANDOM_SEED + 6)
+    bench = Bench(dut, build, rng, Knobs(stall_probability=0.0))
+    await bench.start()
+    for release_delay in (0, 30):
+        bench.release_reset()
+        await _abort_with_flush(dut, bench, rng, build, release_delay,
+                                f"abort_flush, released {release_delay} cycles late")
+        await bench.reset()
+
+
 # Pytest entry points
 
 TESTCASES = [
@@ -1257,6 +1351,7 @@ TESTCASES = [
     "read_error_marks",
     "reset_mid_packet",
     "context_and_credit_limits",
+    "abort_flush",
 ]
 
 

@@ -127,7 +127,8 @@ The test suite passes with these items open. Each has its reason.
    level only, so review finding DR7 stays open until a CPE top-level test runs.
 2. An abort of a job whose input ingest has partly read is built but not tested at the top
    level, because the transaction model does not predict which of its groups were read.
-   The ingest and packer benches tie the abort inputs off. The job queue bench drives an
+   The ingest bench drives an abort in mid-packet with the CPE flush, and the packer bench
+   ties the abort inputs off. The job queue bench drives an
    input cut, status in flight and a last status beat that has left the core, but the other
    abort paths are checked only by the top-level cases and the bound checkers.
 3. Of the units, only `pmd_select` has been laid out (see the results). `make pnr` of
