@@ -132,7 +132,7 @@ List LLR label store    1         32 x 80 (2,560)    flops                  flop
 Packer group fields     1         32 x 102 (3,264)   flops                  flops                   4,096 bits or fewer, read
 (``pmd_pack``)                                                                                      at several contexts in one
                                                                                                     cycle
-RE issue context copy   1         32 x 42 (1,344)    flops                  flops                   4,096 bits or fewer,
+RE issue context copy   1         32 x 18 (576)      flops                  flops                   4,096 bits or fewer,
 (``pmd_re_issue``)                                                                                  control state
 ======================= ========= ================== ====================== ======================= ==========================
 
@@ -164,6 +164,17 @@ output backpressure cost no throughput and cannot mix parameters (DR1).
 
 The number of contexts covers the group-path latency at the minimum group period. In the
 handset the QRD alone holds ten 48-cycle periods, so eight contexts were too few.
+
+Flag faults
+-----------
+
+The normalizer raises SIGMA_ZERO, ZERO_LAYER and both INPUT_SAT events of a group before
+the group waits for a context, so a slow packer cannot delay them. Whether a received
+sample overflows in the RE issue is known once the exponent is, because a component v
+overflows the shift s exactly when v, or ~v for a negative v, reaches 2^(Y_W - 1 - s).
+Ingest ORs those magnitudes over the RE payload of the group, and the normalizer compares
+the result with the group's shift. The RE issue still counts the overflowed components in
+each RE's tag for the status word, but it raises no fault.
 
 Abort of a running job
 ----------------------

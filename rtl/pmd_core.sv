@@ -76,11 +76,6 @@ module pmd_core
       .rst_n(rst_n)
   );
 
-  pmd_fault_if fault_issue (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-
   pmd_fault_if fault_qrd (
       .clk  (clk),
       .rst_n(rst_n)
@@ -201,7 +196,6 @@ module pmd_core
       .ring           (ring),
       .fault_queue    (fault_queue),
       .fault_ingest   (fault_ingest),
-      .fault_issue    (fault_issue),
       .fault_qrd      (fault_qrd),
       .fault_dma      (fault_dma),
       .status         (retired)
@@ -225,6 +219,7 @@ module pmd_core
   pmd_ingest #(
       .NR     (NR),
       .NT_MAX (NT_MAX),
+      .Y_W    (Y_W),
       .MIN_RBS(MIN_RBS)
   ) u_ingest (
       .clk        (clk),
@@ -253,8 +248,7 @@ module pmd_core
       .param      (param),
       .release_bus(release_bus),
       .abort_bus  (abort_bus),
-      .re         (re_issued),
-      .fault      (fault_issue)
+      .re         (re_issued)
   );
 
   // QRD, selection and R inversion

@@ -3,6 +3,7 @@
 module pmd_ingest #(
     parameter int unsigned NR = 4,
     parameter int unsigned NT_MAX = 4,
+    parameter int unsigned Y_W = 21,
     // Group sizes are checked by the job queue, so ingest has no use for the minimum
     /* verilator lint_off UNUSEDPARAM */
     parameter int unsigned MIN_RBS = 1
@@ -30,7 +31,7 @@ module pmd_ingest #(
   localparam int unsigned CH_BEATS = NR * NT_MAX / 2;
   localparam int unsigned CH_BEAT_W = $clog2(CH_BEATS);
   localparam int unsigned BEAT_W = $clog2(MAX_GROUP_RES * LANES + 1);
-  localparam int unsigned FAULT_SOURCES = 6;
+  localparam int unsigned FAULT_SOURCES = 7;
 
   typedef enum logic [1:0] {
     STREAM_HEAD,
@@ -86,6 +87,7 @@ module pmd_ingest #(
   logic          [     BEAT_W-1:0] ch_expected;
   logic          [     BEAT_W-1:0] re_expected;
   logic          [       IQ_W-1:0] magnitude;
+  logic          [       IQ_W-2:0] y_magnitude;
   logic          [     NT_MAX-1:0] nonzero;
   logic          [   IN_SAT_W-1:0] sat_count;
   logic          [   IN_SAT_W-1:0] sat_next;
@@ -124,6 +126,18 @@ module pmd_ingest #(
   // Absolute value of a sample component, 32768 for -32768
   function automatic logic [IQ_W-1:0] magnitude_of(logic [IQ_W-1:0] value);
     return value[IQ_W-1] ? IQ_W'(-value) : value;
+  endfunction
+
+  // OR of the beat's components, each inverted when negative
+  // A component v overflows the RE issue's shift s when v or ~v reaches 2^(Y_W - 1 - s),
+  // so the OR over a group's REs tells whether any of its samples overflows.
+  function automatic logic [IQ_W-2:0] overflow_magnitude(logic [AXIS_W-1:0] beat);
+    logic [IQ_W-2:0] result;
+    result = '0;
+    for (int c = 0; c < AXIS_W / IQ_W; c++) begin
+      result |= beat[IQ_W*c+IQ_W-1] ? ~beat[IQ_W*c+:IQ_W-1] : beat[IQ_W*c+:IQ_W-1];
+    end
+    return result;
   endfunction
 
   // Components of a beat at -32768 or 32767
@@ -419,10 +433,11 @@ module pmd_ingest #(
   // Count payload beats and gather channel statistics
   always_ff @(posedge clk) begin
     if (decide) begin
-      ch_beat   <= '0;
-      re_beat   <= '0;
+      ch_beat <= '0;
+      re_beat <= '0;
       magnitude <= '0;
-      nonzero   <= '0;
+      y_magnitude <= '0;
+      nonzero <= '0;
       sat_count <= '0;
     end else begin
       sat_count <= sat_next;
@@ -443,6 +458,7 @@ module pmd_ingest #(
       end
       if (re_payload_take) begin
         re_beat <= re_beat + 1'b1;
+        y_magnitude <= y_magnitude | overflow_magnitude(re_head_data);
       end
     end
   end
@@ -507,7 +523,8 @@ module pmd_ingest #(
 
   pmd_normalize #(
       .NR    (NR),
-      .NT_MAX(NT_MAX)
+      .NT_MAX(NT_MAX),
+      .Y_W   (Y_W)
   ) u_normalize (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -526,11 +543,13 @@ module pmd_ingest #(
       .record_magnitude  (magnitude),
       .record_zero_layer (zero_layer),
       .record_sat_count  (sat_count),
+      .record_y_magnitude(y_magnitude),
       .ctx_free          (release_bus.ctx_free),
       .fault_room        (fault_room),
       .fault_sigma_zero  (fault_push[3]),
       .fault_zero_layer  (fault_push[4]),
       .fault_input_sat   (fault_push[5]),
+      .fault_y_overflow  (fault_push[6]),
       .qrd               (qrd),
       .info              (info)
   );

@@ -3,6 +3,7 @@
 module pmd_normalize #(
     parameter int unsigned NR = 4,
     parameter int unsigned NT_MAX = 4,
+    parameter int unsigned Y_W = 21,
     localparam int unsigned CH_BEATS = NR * NT_MAX / 2,
     localparam int unsigned CH_BEAT_W = $clog2(CH_BEATS)
 ) (
@@ -27,6 +28,7 @@ module pmd_normalize #(
     input  logic           [       pmd_pkg::IQ_W-1:0] record_magnitude,
     input  logic           [              NT_MAX-1:0] record_zero_layer,
     input  logic           [   pmd_pkg::IN_SAT_W-1:0] record_sat_count,
+    input  logic           [       pmd_pkg::IQ_W-2:0] record_y_magnitude,
 
     input logic ctx_free,
 
@@ -35,6 +37,7 @@ module pmd_normalize #(
     output pmd_pkg::fault_event_t fault_sigma_zero,
     output pmd_pkg::fault_event_t fault_zero_layer,
     output pmd_pkg::fault_event_t fault_input_sat,
+    output pmd_pkg::fault_event_t fault_y_overflow,
 
     pmd_qrd_in_if.source   qrd,
     pmd_grp_info_if.source info
@@ -50,6 +53,13 @@ module pmd_normalize #(
   localparam int unsigned SIGMA_PRODUCT_W = SIGMA_W + 16;
   localparam int unsigned SIGMA_SHIFT = H_SCALE_SHIFT + SIGMA_FRAC;
   localparam int unsigned HELD_W = $clog2(CTX + 1);
+  localparam int unsigned Y_SHIFT_W = EXP_W + 1;
+  localparam int unsigned Y_SHIFT_MAX = (1 << EXP_W) - 1 + 2;
+
+  // The overflow test below is exact only while the largest shift leaves a sign bit
+  if (Y_SHIFT_MAX > Y_W - 1) begin : g_shift_check
+    $error("Y_W %0d is too narrow for a shift of %0d", Y_W, Y_SHIFT_MAX);
+  end
 
   typedef enum logic [2:0] {
     STATE_IDLE,
@@ -62,8 +72,8 @@ module pmd_normalize #(
   state_e                            state;
 
   // Raw channel of the group, written by the reader
-  logic signed [           IQ_W-1:0] bank_re          [NR] [NT_MAX];
-  logic signed [           IQ_W-1:0] bank_im          [NR] [NT_MAX];
+  logic signed [           IQ_W-1:0] bank_re           [NR] [NT_MAX];
+  logic signed [           IQ_W-1:0] bank_im           [NR] [NT_MAX];
 
   // Group being normalized
   logic                              group_malformed;
@@ -83,6 +93,9 @@ module pmd_normalize #(
   logic                              group_job_last;
   logic        [         NT_MAX-1:0] group_zero_layer;
   logic        [       IN_SAT_W-1:0] group_sat_count;
+  logic        [           IQ_W-2:0] group_y_magnitude;
+  logic        [      Y_SHIFT_W-1:0] y_shift;
+  logic                              y_overflow;
   logic        [          EXP_W-1:0] exponent;
   logic        [               15:0] scale_mantissa;
 
@@ -90,12 +103,12 @@ module pmd_normalize #(
   logic        [       COLUMN_W-1:0] column;
   logic                              stage1_valid;
   logic        [       COLUMN_W-1:0] stage1_column;
-  logic signed [      SHIFTED_W-1:0] stage1_re        [NR];
-  logic signed [      SHIFTED_W-1:0] stage1_im        [NR];
+  logic signed [      SHIFTED_W-1:0] stage1_re         [NR];
+  logic signed [      SHIFTED_W-1:0] stage1_im         [NR];
   logic                              stage2_valid;
   logic        [       COLUMN_W-1:0] stage2_column;
-  logic signed [      PRODUCT_W-1:0] stage2_re        [NR];
-  logic signed [      PRODUCT_W-1:0] stage2_im        [NR];
+  logic signed [      PRODUCT_W-1:0] stage2_re         [NR];
+  logic signed [      PRODUCT_W-1:0] stage2_im         [NR];
 
   // Sigma pipeline
   logic        [        SIGMA_W-1:0] sigma_shifted;
@@ -197,25 +210,26 @@ module pmd_normalize #(
   // Latch the group and its exponent
   always_ff @(posedge clk) begin
     if (accept) begin
-      group_malformed  <= record_malformed;
-      group_bus_error  <= record_bus_error;
-      group_job_id     <= record_desc.job_id;
-      group_layers     <= record_desc.layers;
-      group_modulation <= record_desc.modulation;
-      group_k          <= record_desc.k;
-      group_det_mode   <= record_desc.det_mode;
-      group_bank       <= record_desc.bank;
-      group_sigma      <= record_desc.sigma;
-      group_gain       <= record_desc.gain;
-      group_clip       <= record_desc.clip;
-      group_rbs        <= record_desc.group_rbs;
-      group_slot       <= record_slot;
-      group_index      <= record_group_index;
-      group_job_last   <= record_job_last;
-      group_zero_layer <= record_zero_layer;
-      group_sat_count  <= record_sat_count;
-      exponent         <= exponent_of(record_magnitude | record_desc.sigma[SIGMA_W-1:SIGMA_FRAC]);
-      scale_mantissa   <= mod_scale(record_desc.modulation);
+      group_malformed   <= record_malformed;
+      group_bus_error   <= record_bus_error;
+      group_job_id      <= record_desc.job_id;
+      group_layers      <= record_desc.layers;
+      group_modulation  <= record_desc.modulation;
+      group_k           <= record_desc.k;
+      group_det_mode    <= record_desc.det_mode;
+      group_bank        <= record_desc.bank;
+      group_sigma       <= record_desc.sigma;
+      group_gain        <= record_desc.gain;
+      group_clip        <= record_desc.clip;
+      group_rbs         <= record_desc.group_rbs;
+      group_slot        <= record_slot;
+      group_index       <= record_group_index;
+      group_job_last    <= record_job_last;
+      group_zero_layer  <= record_zero_layer;
+      group_sat_count   <= record_sat_count;
+      group_y_magnitude <= record_y_magnitude;
+      exponent          <= exponent_of(record_magnitude | record_desc.sigma[SIGMA_W-1:SIGMA_FRAC]);
+      scale_mantissa    <= mod_scale(record_desc.modulation);
     end
   end
 
@@ -268,6 +282,14 @@ module pmd_normalize #(
       sigma_shifted <= group_sigma << exponent;
       sigma_product <= SIGMA_PRODUCT_W'(sigma_shifted) * SIGMA_PRODUCT_W'(scale_mantissa);
       sigma_e <= (QR_W - 1)'((sigma_product + SIGMA_PRODUCT_W'(1 << (SIGMA_SHIFT - 1))) >> SIGMA_SHIFT);
+    end
+  end
+
+  // Find a received sample that overflows Y_W bits in the RE issue's shift
+  always_ff @(posedge clk) begin
+    if (state != STATE_IDLE) begin
+      y_shift    <= Y_SHIFT_W'(exponent) + Y_SHIFT_W'(mod_shift(group_modulation));
+      y_overflow <= (group_y_magnitude >> (Y_SHIFT_W'(Y_W - 1) - y_shift)) != '0;
     end
   end
 
@@ -352,9 +374,11 @@ module pmd_normalize #(
     fault_zero_layer.code        = FAULT_ZERO_LAYER;
     fault_input_sat              = fault_sigma_zero;
     fault_input_sat.code         = FAULT_INPUT_SAT;
+    fault_y_overflow             = fault_input_sat;
     fault_sigma_zero.valid       = raise_flags && (sigma_e == '0);
     fault_zero_layer.valid       = raise_flags && (group_zero_layer != '0);
     fault_input_sat.valid        = raise_flags && (group_sat_count != '0);
+    fault_y_overflow.valid       = raise_flags && y_overflow;
   end
 
   // Group count and buffer addresses stay with the reader and the DMA

@@ -16,8 +16,7 @@ module pmd_re_issue #(
     pmd_grp_param_if.sink param,
     pmd_release_if.sink   release_bus,
     pmd_abort_if.issue    abort_bus,
-    pmd_re_if.source      re,
-    pmd_fault_if.source   fault
+    pmd_re_if.source      re
 );
 
   import pmd_pkg::*;
@@ -36,11 +35,9 @@ module pmd_re_issue #(
   logic        [          CTX-1:0] ready;
   logic        [          CTX-1:0] kbest;
   logic        [          CTX-1:0] slow;
-  logic        [   RE_COUNT_W-1:0] re_count       [  CTX];
-  logic        [      SHIFT_W-1:0] shift          [  CTX];
-  logic        [     JOB_ID_W-1:0] job_id         [  CTX];
-  logic        [  GROUP_IDX_W-1:0] group_index    [  CTX];
-  logic        [       SLOT_W-1:0] slot           [  CTX];
+  logic        [   RE_COUNT_W-1:0] re_count     [  CTX];
+  logic        [      SHIFT_W-1:0] shift        [  CTX];
+  logic        [       SLOT_W-1:0] slot         [  CTX];
 
   // Issue state
   logic        [        CTX_W-1:0] current;
@@ -59,19 +56,17 @@ module pmd_re_issue #(
   logic                            finish;
 
   // Read and scale pipeline
-  logic        [       AXIS_W-1:0] read_data      [LANES];
+  logic        [       AXIS_W-1:0] read_data    [LANES];
   logic                            stage1_valid;
   re_tag_t                         stage1_tag;
   logic        [      SHIFT_W-1:0] stage1_shift;
-  logic        [            Y_W:0] scaled_re      [   NR];
-  logic        [            Y_W:0] scaled_im      [   NR];
+  logic        [            Y_W:0] scaled_re    [   NR];
+  logic        [            Y_W:0] scaled_im    [   NR];
   logic                            stage2_valid;
   re_tag_t                         stage2_tag;
-  logic signed [          Y_W-1:0] stage2_re      [   NR];
-  logic signed [          Y_W-1:0] stage2_im      [   NR];
+  logic signed [          Y_W-1:0] stage2_re    [   NR];
+  logic signed [          Y_W-1:0] stage2_im    [   NR];
   logic        [         2*NR-1:0] stage2_over;
-  logic                            overflow_seen;
-  logic                            overflow_first;
 
   // Saturate y * 2^shift to Y_W bits, top bit flags a change
   function automatic logic [Y_W:0] scale_y(logic [IQ_W-1:0] value, logic [SHIFT_W-1:0] amount);
@@ -110,13 +105,11 @@ module pmd_re_issue #(
 
   always_ff @(posedge clk) begin
     if (info.valid) begin
-      malformed[info.ctx]   <= info.malformed;
-      re_count[info.ctx]    <= info.re_count;
-      shift[info.ctx]       <= SHIFT_W'(info.exponent) + SHIFT_W'(mod_shift(info.modulation));
-      slow[info.ctx]        <= 32'(info.k) > K_FAST_MAX;
-      job_id[info.ctx]      <= info.job_id;
-      group_index[info.ctx] <= info.group_index;
-      slot[info.ctx]        <= info.slot;
+      malformed[info.ctx] <= info.malformed;
+      re_count[info.ctx]  <= info.re_count;
+      shift[info.ctx]     <= SHIFT_W'(info.exponent) + SHIFT_W'(mod_shift(info.modulation));
+      slow[info.ctx]      <= 32'(info.k) > K_FAST_MAX;
+      slot[info.ctx]      <= info.slot;
     end
     if (param.valid) begin
       kbest[param.ctx] <= param.kbest;
@@ -270,25 +263,6 @@ module pmd_re_issue #(
     re.tag.y_overflow <= OVERFLOW_W'($countones(stage2_over));
     re.y_re <= stage2_re;
     re.y_im <= stage2_im;
-  end
-
-  // Raise INPUT_SAT on the first overflow of a group
-  assign overflow_first = stage2_valid && (stage2_over != '0) &&
-      (stage2_tag.first || !overflow_seen);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      overflow_seen <= 1'b0;
-      fault.valid   <= 1'b0;
-    end else begin
-      fault.valid <= overflow_first;
-      if (stage2_valid) begin
-        overflow_seen <= (stage2_over != '0) || (overflow_seen && !stage2_tag.first);
-      end
-    end
-    fault.code        <= FAULT_INPUT_SAT;
-    fault.job_id      <= job_id[stage2_tag.ctx];
-    fault.group_index <= group_index[stage2_tag.ctx];
   end
 
   logic unused_commit;

@@ -26,7 +26,6 @@ module pmd_regs
            pmd_ring_if.regs                      ring,
            pmd_fault_if.sink                     fault_queue,
            pmd_fault_if.sink                     fault_ingest,
-           pmd_fault_if.sink                     fault_issue,
            pmd_fault_if.sink                     fault_qrd,
            pmd_fault_if.sink                     fault_dma,
            pmd_status_if.sink                    status
@@ -76,7 +75,7 @@ module pmd_regs
   localparam int unsigned IRQ_SUBMIT_OVERFLOW = 3;
   localparam int unsigned IRQ_CAUSES = 4;
 
-  localparam int unsigned FAULT_SOURCES = 5;
+  localparam int unsigned FAULT_SOURCES = 4;
   localparam int unsigned FAULT_COUNT_W = 16;
   localparam int unsigned STAT_W = 32;
 
@@ -329,18 +328,14 @@ module pmd_regs
     event_code[1]   = fault_ingest.code;
     event_job_id[1] = fault_ingest.job_id;
     event_group[1]  = fault_ingest.group_index;
-    event_valid[2]  = fault_issue.valid;
-    event_code[2]   = fault_issue.code;
-    event_job_id[2] = fault_issue.job_id;
-    event_group[2]  = fault_issue.group_index;
-    event_valid[3]  = fault_qrd.valid;
-    event_code[3]   = fault_qrd.code;
-    event_job_id[3] = fault_qrd.job_id;
-    event_group[3]  = fault_qrd.group_index;
-    event_valid[4]  = fault_dma.valid;
-    event_code[4]   = fault_dma.code;
-    event_job_id[4] = fault_dma.job_id;
-    event_group[4]  = fault_dma.group_index;
+    event_valid[2]  = fault_qrd.valid;
+    event_code[2]   = fault_qrd.code;
+    event_job_id[2] = fault_qrd.job_id;
+    event_group[2]  = fault_qrd.group_index;
+    event_valid[3]  = fault_dma.valid;
+    event_code[3]   = fault_dma.code;
+    event_job_id[3] = fault_dma.job_id;
+    event_group[3]  = fault_dma.group_index;
   end
 
   // Pick the lowest code of the cycle

@@ -57,13 +57,22 @@ module pmd_ingest_checker #(
     input logic ch_pop,
     input logic re_head_valid,
     input logic re_pop,
-    input logic reader_fault
+    input logic reader_fault,
+
+    // Group flag faults of the normalizer
+    input logic       group_accept,
+    input logic       allocate,
+    input logic       group_malformed,
+    input logic       flags_raised,
+    input logic       raise_flags,
+    input logic [1:0] input_sat_events
 );
 
   import pmd_pkg::*;
 
-  logic [RE_BUF_W:0] occupancy;
-  logic [RE_BUF_W:0] committed;
+  logic [          RE_BUF_W:0] occupancy;
+  logic [                 2:0] input_sat_raised;
+  logic [          RE_BUF_W:0] committed;
   logic [2*NR*NT_MAX*QR_W-1:0] qrd_h_flat;
 
   // Flatten the channel so that its history can be compared
@@ -77,6 +86,15 @@ module pmd_ingest_checker #(
   end
 
   assign occupancy = write_pointer - read_pointer;
+
+  // Count INPUT_SAT events of the group in the normalizer
+  always_ff @(posedge clk) begin
+    if (!rst_n || group_accept) begin
+      input_sat_raised <= '0;
+    end else if (input_sat_raised <= 3'd2) begin
+      input_sat_raised <= input_sat_raised + 3'(input_sat_events);
+    end
+  end
   assign committed = commit_pointer - read_pointer;
 
   default clocking @(posedge clk);
@@ -197,6 +215,17 @@ module pmd_ingest_checker #(
   assert property (done_valid && done_cut |-> !$past(flush_busy))
   else $error("aborted job ended while the DMA was still flushing");
 
+  // Flag faults, y overflow included, are raised by the time the group takes its context
+  a_flags_before_context :
+  assert property (allocate && !group_malformed |-> flags_raised || raise_flags)
+  else $error("group took its context before its flag faults were raised");
+
+  a_input_sat_twice :
+  assert property (input_sat_raised <= 3'd2)
+  else $error("a group raised INPUT_SAT more than twice");
+
+  c_input_sat_twice :
+  cover property (input_sat_events == 2'd2);
   c_flush :
   cover property (ending && flush_busy && re_head_valid);
   c_ch_stall :

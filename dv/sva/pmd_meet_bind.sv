@@ -14,12 +14,8 @@ bind pmd_core pmd_meet_checker u_meet_checker (
     .completion_pop(ctrl.completion_pop),
     .completion_level(ctrl.completion_level),
     .ingest_abort(job.abort_valid),
-    .fault_valid({
-      fault_dma.valid, fault_qrd.valid, fault_issue.valid, fault_ingest.valid, fault_queue.valid
-    }),
-    .fault_code(
-    '{fault_queue.code, fault_ingest.code, fault_issue.code, fault_qrd.code, fault_dma.code}
-    ),
+    .fault_valid({fault_dma.valid, fault_qrd.valid, fault_ingest.valid, fault_queue.valid}),
+    .fault_code('{fault_queue.code, fault_ingest.code, fault_qrd.code, fault_dma.code}),
     .select_valid(qrd_out.valid),
     .select_ready(qrd_out.ready),
     .select_bank(qrd_out.bank),

@@ -21,9 +21,9 @@ module pmd_meet_checker
     input logic [SLOT_W:0] completion_level,
     input logic            ingest_abort,
 
-    // Fault sources in capture priority order: queue, ingest, RE issue, QRD, DMA
-    input logic        [4:0] fault_valid,
-    input fault_code_e       fault_code [5],
+    // Fault sources in capture priority order: queue, ingest, QRD, DMA
+    input logic        [3:0] fault_valid,
+    input fault_code_e       fault_code [4],
 
     // Table readers
     input logic select_valid,
@@ -80,7 +80,7 @@ module pmd_meet_checker
 
   always_comb begin
     count_write_hit = 1'b0;
-    for (int source = 0; source < 5; source++) begin
+    for (int source = 0; source < 4; source++) begin
       if (fault_valid[source] && count_write && paddr[5:2] == fault_code[source]) begin
         count_write_hit = 1'b1;
       end

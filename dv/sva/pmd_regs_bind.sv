@@ -27,7 +27,6 @@ bind pmd_regs pmd_regs_checker u_regs_checker (
     .capture_word({capture_group, capture_job_id, capture_code, capture_valid}),
     .event_valid(event_valid),
     .event_code_zero({
-      event_code[4] == FAULT_NONE,
       event_code[3] == FAULT_NONE,
       event_code[2] == FAULT_NONE,
       event_code[1] == FAULT_NONE,

@@ -27,8 +27,8 @@ module pmd_regs_checker
     input logic                  capture_valid,
     input logic                  capture_clear,
     input logic [          28:0] capture_word,
-    input logic [           4:0] event_valid,
-    input logic [           4:0] event_code_zero,
+    input logic [           3:0] event_valid,
+    input logic [           3:0] event_code_zero,
     input logic                  fault_count_write,
     input logic [          15:0] fault_count      [FAULT_CODES]
 );

@@ -97,10 +97,6 @@ module pmd_ingest_tb #(
     output logic [                     3:0] ingest_fault_code,
     output logic [   pmd_pkg::JOB_ID_W-1:0] ingest_fault_job_id,
     output logic [pmd_pkg::GROUP_IDX_W-1:0] ingest_fault_group_index,
-    output logic                            issue_fault_valid,
-    output logic [                     3:0] issue_fault_code,
-    output logic [   pmd_pkg::JOB_ID_W-1:0] issue_fault_job_id,
-    output logic [pmd_pkg::GROUP_IDX_W-1:0] issue_fault_group_index,
 
     // Issued REs
     output logic                           re_valid,
@@ -165,10 +161,6 @@ module pmd_ingest_tb #(
       .clk  (clk),
       .rst_n(rst_n)
   );
-  pmd_fault_if issue_fault (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
   pmd_rebuf_if #(
       .NR(NR)
   ) rebuf (
@@ -186,6 +178,7 @@ module pmd_ingest_tb #(
   pmd_ingest #(
       .NR     (NR),
       .NT_MAX (NT_MAX),
+      .Y_W    (Y_W),
       .MIN_RBS(MIN_RBS)
   ) u_ingest (
       .clk        (clk),
@@ -214,8 +207,7 @@ module pmd_ingest_tb #(
       .param      (param.sink),
       .release_bus(release_bus.sink),
       .abort_bus  (abort_bus.issue),
-      .re         (re_out.source),
-      .fault      (issue_fault.source)
+      .re         (re_out.source)
   );
 
   // Streams
@@ -341,10 +333,6 @@ module pmd_ingest_tb #(
   assign ingest_fault_code        = ingest_fault.code;
   assign ingest_fault_job_id      = ingest_fault.job_id;
   assign ingest_fault_group_index = ingest_fault.group_index;
-  assign issue_fault_valid        = issue_fault.valid;
-  assign issue_fault_code         = issue_fault.code;
-  assign issue_fault_job_id       = issue_fault.job_id;
-  assign issue_fault_group_index  = issue_fault.group_index;
 
   // Issued REs
   assign re_valid                 = re_out.valid;

@@ -76,7 +76,7 @@ module pmd_job_queue_tb
       .clk  (clk),
       .rst_n(rst_n)
   );
-  pmd_fault_if u_fault[5] (
+  pmd_fault_if u_fault[4] (
       .clk  (clk),
       .rst_n(rst_n)
   );
@@ -112,7 +112,7 @@ module pmd_job_queue_tb
   assign u_status.pending          = status_pending;
 
   // Quiet units that are not part of this bench
-  for (genvar source = 1; source < 5; source++) begin : g_quiet_fault
+  for (genvar source = 1; source < 4; source++) begin : g_quiet_fault
     assign u_fault[source].valid       = 1'b0;
     assign u_fault[source].code        = FAULT_NONE;
     assign u_fault[source].job_id      = '0;
@@ -161,9 +161,8 @@ module pmd_job_queue_tb
       .ring           (u_ring.regs),
       .fault_queue    (u_fault[0].sink),
       .fault_ingest   (u_fault[1].sink),
-      .fault_issue    (u_fault[2].sink),
-      .fault_qrd      (u_fault[3].sink),
-      .fault_dma      (u_fault[4].sink),
+      .fault_qrd      (u_fault[2].sink),
+      .fault_dma      (u_fault[3].sink),
       .status         (u_status.sink)
   );
 

@@ -51,10 +51,10 @@ module pmd_regs_tb
     input  logic                             ring_submit_valid,
     input  logic [DESC_WORDS*APB_DATA_W-1:0] ring_submit_image,
     output logic                             ring_submit_accept,
-    input  logic [                      4:0] fault_valid,
-    input  logic [                  5*4-1:0] fault_code,
-    input  logic [           5*JOB_ID_W-1:0] fault_job_id,
-    input  logic [        5*GROUP_IDX_W-1:0] fault_group,
+    input  logic [                      3:0] fault_valid,
+    input  logic [                  4*4-1:0] fault_code,
+    input  logic [           4*JOB_ID_W-1:0] fault_job_id,
+    input  logic [        4*GROUP_IDX_W-1:0] fault_group,
     input  logic                             status_valid,
     input  logic [               SLOT_W-1:0] status_slot,
     input  logic [                      3:0] status_code,
@@ -83,7 +83,7 @@ module pmd_regs_tb
       .clk  (clk),
       .rst_n(rst_n)
   );
-  pmd_fault_if u_fault[5] (
+  pmd_fault_if u_fault[4] (
       .clk  (clk),
       .rst_n(rst_n)
   );
@@ -135,7 +135,7 @@ module pmd_regs_tb
   end
 
   // Fault sources and group status
-  for (genvar source = 0; source < 5; source++) begin : g_fault
+  for (genvar source = 0; source < 4; source++) begin : g_fault
     assign u_fault[source].valid       = fault_valid[source];
     assign u_fault[source].code        = fault_code_e'(fault_code[4*source+:4]);
     assign u_fault[source].job_id      = fault_job_id[JOB_ID_W*source+:JOB_ID_W];
@@ -174,9 +174,8 @@ module pmd_regs_tb
       .ring           (u_ring.regs),
       .fault_queue    (u_fault[0].sink),
       .fault_ingest   (u_fault[1].sink),
-      .fault_issue    (u_fault[2].sink),
-      .fault_qrd      (u_fault[3].sink),
-      .fault_dma      (u_fault[4].sink),
+      .fault_qrd      (u_fault[2].sink),
+      .fault_dma      (u_fault[3].sink),
       .status         (u_status.sink)
   );
 

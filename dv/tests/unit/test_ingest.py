@@ -358,9 +358,8 @@ def arithmetic(result, build):
 
 
 def expected_faults(groups, faults):
-    """Every ingest fault, and the RE issue faults in group order."""
+    """Every ingest fault, a group's INPUT_SAT twice when it has both kinds of saturation."""
     ingest = list(faults)
-    issue = []
     for result in groups:
         if result.malformed:
             continue
@@ -374,8 +373,8 @@ def expected_faults(groups, faults):
         ):
             ingest.append((FAULT_INPUT_SAT, *key))
         if result.overflow:
-            issue.append((FAULT_INPUT_SAT, *key))
-    return sorted(ingest), issue
+            ingest.append((FAULT_INPUT_SAT, *key))
+    return sorted(ingest)
 
 
 # Bench
@@ -481,7 +480,8 @@ class Bench:
         self.outstanding = 0
         self.max_outstanding = 0
         self.ingest_faults = []
-        self.issue_faults = []
+        self.ingest_fault_cycles = []
+        self.re_last_cycles = []
         self.stall_until = 0
         self.channel.clear()
         self.res.clear()
@@ -503,6 +503,8 @@ class Bench:
             return
         self.channel.sample()
         self.res.sample()
+        if self.res.fire and self.res.beats[0][1]:
+            self.re_last_cycles.append(self.cycle)
         self.start_fire = self.start_valid and int(dut.job_start_ready.value) == 1
         if int(dut.job_done_valid.value):
             self.done_slots.append(int(dut.job_done_slot.value))
@@ -518,11 +520,7 @@ class Bench:
                 (int(dut.ingest_fault_code.value), int(dut.ingest_fault_job_id.value),
                  int(dut.ingest_fault_group_index.value))
             )
-        if int(dut.issue_fault_valid.value):
-            self.issue_faults.append(
-                (int(dut.issue_fault_code.value), int(dut.issue_fault_job_id.value),
-                 int(dut.issue_fault_group_index.value))
-            )
+            self.ingest_fault_cycles.append(self.cycle)
 
     def matrix(self, word):
         """Unpack an NR x NT_MAX matrix of QR_W-bit fields, row by row."""
@@ -776,7 +774,7 @@ class Expected:
                 arithmetic(result, traffic.build)
         self.good = [result for result in self.groups if not result.malformed]
         self.re_total = sum(len(result.yq) for result in self.good)
-        self.ingest_faults, self.issue_faults = expected_faults(self.groups, faults)
+        self.ingest_faults = expected_faults(self.groups, faults)
 
     def check(self, bench, label):
         log = bench.dut._log
@@ -888,11 +886,7 @@ class Expected:
         assert sorted(bench.ingest_faults) == self.ingest_faults, (
             f"{label}: ingest faults {sorted(bench.ingest_faults)}, expected {self.ingest_faults}"
         )
-        assert bench.issue_faults == self.issue_faults, (
-            f"{label}: RE issue faults {bench.issue_faults}, expected {self.issue_faults}"
-        )
-        log.info("%s: %d ingest faults and %d RE issue faults match", label, len(self.ingest_faults),
-                 len(self.issue_faults))
+        log.info("%s: %d ingest faults match", label, len(self.ingest_faults))
 
         # Jobs retired in order
         assert bench.done_slots == self.retired, (
@@ -1342,6 +1336,59 @@ async def abort_flush(dut):
         await bench.reset()
 
 
+@cocotb.test()
+async def overflow_fault_timing(dut):
+    """A y overflow in the last RE of a 4-RB group raises INPUT_SAT before the group's first RE."""
+    build = _build()
+    params = BUILDS[build]
+    nr = params["NR"]
+    rng = random.Random(cocotb.RANDOM_SEED + 7)
+    traffic = Traffic(build, rng)
+    job = traffic.job(layers=2, modulation=0, det_mode=1, k=8, sigma=16, rbs=4, groups=2)
+
+    # A weak channel gives a large exponent, and one sample of RE 47 then overflows alone
+    for group in range(job.groups):
+        h_re = np.array([[1 - (r + l) % 3 for l in range(job.layers)] for r in range(nr)], np.int64)
+        h_im = np.ones((nr, job.layers), np.int64)
+        norm = fixed.normalize(h_re, h_im, job.sigma, job.modulation)
+        shift = int(norm["e"]) + fixed.MOD_SHIFT[job.modulation]
+        y_re = np.zeros((48, nr), np.int64)
+        y_im = np.zeros((48, nr), np.int64)
+        y_re[47, nr - 1] = 1 << (params["Y_W"] - 1 - shift)
+        y_im[47, nr - 1] = -1
+        assert y_re[47, nr - 1] < 32767
+        for n in range(47):
+            _, _, overflow = fixed.scale_y(y_re[n], y_im[n], norm["e"], job.modulation, params["Y_W"])
+            assert overflow == 0
+        _, _, overflow = fixed.scale_y(y_re[47], y_im[47], norm["e"], job.modulation, params["Y_W"])
+        assert overflow == 1, "the stimulus must overflow in RE 47 only"
+        traffic.streams[CHANNEL].append(Packet(
+            CHANNEL, job.job_id, group, pack_samples(h_re.T.reshape(-1), h_im.T.reshape(-1)),
+            traffic.channel_beats(job), (h_re, h_im)))
+        traffic.streams[RE].append(Packet(
+            RE, job.job_id, group, pack_samples(y_re.reshape(-1), y_im.reshape(-1)),
+            traffic.re_beats(job), (y_re, y_im)))
+
+    knobs = Knobs(valid_probability=1.0, qrd_ready_probability=1.0, stall_probability=0.0)
+    bench, expected = await _run_traffic(dut, traffic, knobs, "overflow_fault_timing")
+    assert len(bench.re_last_cycles) == job.groups
+
+    # Only the RE issue's overflow rule raises these faults, once per group
+    want = [(FAULT_INPUT_SAT, job.job_id, group) for group in range(job.groups)]
+    assert bench.ingest_faults == want, f"faults {bench.ingest_faults}, expected {want}"
+    for group in range(job.groups):
+        beat = bench.re_last_cycles[group]
+        fault = bench.ingest_fault_cycles[group]
+        context = next(info["cycle"] for info in bench.info_seen if info["group"] == group)
+        first_re = next(re["cycle"] for re in bench.re_seen if re["ctx"] == group and re["first"])
+        dut._log.info("overflow_fault_timing: group %d, last RE beat at %d, fault at %d, "
+                      "context at %d, first RE at %d", group, beat, fault, context, first_re)
+        # Two cycles cover the ingest fault queue's registers behind the raise
+        assert fault <= context + 2, f"group {group}: fault {fault - context} cycles after its context"
+        assert fault < first_re, f"group {group}: fault at {fault}, after the first RE at {first_re}"
+        assert fault - beat < 2000, f"group {group}: fault {fault - beat} cycles after the beat"
+
+
 # Pytest entry points
 
 TESTCASES = [
@@ -1352,6 +1399,7 @@ TESTCASES = [
     "reset_mid_packet",
     "context_and_credit_limits",
     "abort_flush",
+    "overflow_fault_timing",
 ]
 
 

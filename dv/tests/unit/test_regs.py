@@ -54,7 +54,7 @@ from ctrl_bench import (
     table_words,
 )
 
-SOURCES = 5
+SOURCES = 4
 FAULT_CODES = 16
 
 
@@ -449,10 +449,10 @@ async def fault_counter_saturates(dut):
     apb = ApbPort(dut)
     await FallingEdge(dut.clk)
 
-    # Raise code 9 on all five sources until the counter must saturate
-    dut.fault_valid.value = 0x1F
+    # Raise code 9 on every source until the counter must saturate
+    dut.fault_valid.value = (1 << SOURCES) - 1
     dut.fault_code.value = sum(9 << (4 * source) for source in range(SOURCES))
-    cycles = 0xFFFF // 5 + 10
+    cycles = 0xFFFF // SOURCES + 10
     for cycle in range(cycles):
         await FallingEdge(dut.clk)
         if cycle % 5000 == 4999:
@@ -465,7 +465,7 @@ async def fault_counter_saturates(dut):
     await FallingEdge(dut.clk)
     dut.fault_valid.value = 0
     value = await apb.read(FAULT_COUNT + 4 * 9)
-    assert value == 5, f"counter after clear and one more cycle of faults reads {value}"
+    assert value == SOURCES, f"counter after clear and one more cycle of faults reads {value}"
     capture = await apb.read(FAULT_CAPTURE)
     assert capture & 1 and (capture >> 4) & 0xF == 9
     dut._log.info("counter saturated after %d cycles and cleared", cycles)
