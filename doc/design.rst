@@ -307,7 +307,10 @@ finished, and it then waits in a one-entry register, which an abort of that job 
 
 The ring unit reads one descriptor at a time and holds it on the submit path until the
 register file accepts it. After a failed read it waits until HALTED is set before it may
-read again, so a clear of HALTED always restarts from the failing entry. The arbiter grants
+read again, so a clear of HALTED always restarts from the failing entry. It drives
+``busy`` on ``pmd_ring_if`` (RING_CTRL.BUSY) from the read request until the descriptor
+enters, and after a failed read until HALTED shows, so that firmware never reads the ring
+as idle and not halted while a fetch is still open. The arbiter grants
 the ring first and keeps a grant until ``arready``, so the address stays stable. Read data
 is registered once before it is routed, and ``rready`` is ``rst_n``. The fault merge keeps a
 two-entry queue per side and sends the lower code first, the read side on a tie.

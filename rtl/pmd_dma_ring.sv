@@ -125,6 +125,11 @@ module pmd_dma_ring
   assign ring.submit_valid = state == FETCH_HOLD;
   assign ring.head = head;
 
+  // Stay busy after a failed read until HALTED shows, so firmware never sees the ring idle
+  // and not halted in between
+  assign ring.busy = state == FETCH_READ || state == FETCH_HOLD ||
+      (state == FETCH_HALT && !ring.halted);
+
   // Halt and fault on a failed read
   always_ff @(posedge clk) begin
     if (!rst_n) begin

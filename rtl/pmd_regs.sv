@@ -235,7 +235,7 @@ module pmd_regs
         ADDR_RING_SIZE:    read_data = word_t'(ring_size);
         ADDR_RING_HEAD:    read_data = word_t'(ring.head);
         ADDR_RING_TAIL:    read_data = word_t'(ring_tail);
-        default:           read_data = word_t'(ring_halted);
+        default:           read_data = word_t'({ring.busy, ring_halted});
       endcase
     end else begin
       case (address)

@@ -15,8 +15,10 @@ interface pmd_ring_if (
   logic                                    halted;
 
   // Ring progress from the DMA, halt as a one-cycle pulse
+  // busy covers a descriptor read in flight and a fetched descriptor waiting for a slot.
   logic [RING_INDEX_W-1:0]                 head;
   logic                                    halt;
+  logic                                    busy;
 
   // Descriptor fetched from the ring, entered as a submit would be
   // submit_image is held with submit_valid until submit_accept. An APB
@@ -36,6 +38,7 @@ interface pmd_ring_if (
       output submit_accept,
       input head,
       input halt,
+      input busy,
       input submit_valid,
       input submit_image
   );
@@ -50,6 +53,7 @@ interface pmd_ring_if (
       input submit_accept,
       output head,
       output halt,
+      output busy,
       output submit_valid,
       output submit_image
   );

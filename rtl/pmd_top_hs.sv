@@ -117,6 +117,7 @@ module pmd_top_hs
   // Tie off the descriptor ring and DMA faults, which only the CPE build has
   assign ring.head             = '0;
   assign ring.halt             = 1'b0;
+  assign ring.busy             = 1'b0;
   assign ring.submit_valid     = 1'b0;
   assign ring.submit_image     = '0;
   assign fault_dma.valid       = 1'b0;

@@ -101,6 +101,7 @@
 #define PMD_RING_BASE_LO_MASK     0xFFFFFFC0u
 #define PMD_RING_INDEX_MASK       0x000001FFu
 #define PMD_RING_CTRL_HALTED      0x00000001u
+#define PMD_RING_CTRL_BUSY        0x00000002u
 
 /* Descriptor word 0 */
 #define PMD_DESC_JOB_ID_SHIFT     0u

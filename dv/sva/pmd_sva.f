@@ -4,6 +4,7 @@ dv/sva/pmd_cordic_checker.sv
 dv/sva/pmd_dma_arbiter_checker.sv
 dv/sva/pmd_dma_fault_merge_checker.sv
 dv/sva/pmd_dma_read_checker.sv
+dv/sva/pmd_dma_ring_checker.sv
 dv/sva/pmd_dma_write_checker.sv
 dv/sva/pmd_ingest_checker.sv
 dv/sva/pmd_job_queue_checker.sv
@@ -27,6 +28,7 @@ dv/sva/pmd_dma_arbiter_bind.sv
 dv/sva/pmd_dma_bind.sv
 dv/sva/pmd_dma_fault_merge_bind.sv
 dv/sva/pmd_dma_read_bind.sv
+dv/sva/pmd_dma_ring_bind.sv
 dv/sva/pmd_dma_write_bind.sv
 dv/sva/pmd_ingest_bind.sv
 dv/sva/pmd_job_queue_bind.sv

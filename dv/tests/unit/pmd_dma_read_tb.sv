@@ -35,6 +35,7 @@ module pmd_dma_read_tb
     input  logic                             ring_submit_accept,
     output logic [         RING_INDEX_W-1:0] ring_head,
     output logic                             ring_halt,
+    output logic                             ring_busy,
     output logic                             ring_submit_valid,
     output logic [DESC_WORDS*APB_DATA_W-1:0] ring_submit_image,
 
@@ -209,6 +210,7 @@ module pmd_dma_read_tb
   assign ring.submit_accept = ring_submit_accept;
   assign ring_head = ring.head;
   assign ring_halt = ring.halt;
+  assign ring_busy = ring.busy;
   assign ring_submit_valid = ring.submit_valid;
   assign ring_submit_image = ring.submit_image;
 

@@ -125,6 +125,7 @@ module pmd_job_queue_tb
   assign u_tables.label_mod = MOD_QPSK;
   assign u_ring.head = '0;
   assign u_ring.halt = 1'b0;
+  assign u_ring.busy = 1'b0;
   assign u_ring.submit_valid = 1'b0;
   assign u_ring.submit_image = '0;
   assign unused_outputs = ^{kbest_clk_force, u_tables.threshold, u_tables.axis_label,

@@ -47,6 +47,7 @@ module pmd_regs_tb
     output logic                             ring_halted,
     input  logic [                      8:0] ring_head,
     input  logic                             ring_halt,
+    input  logic                             ring_busy,
     output logic                             ring_slot_free,
     input  logic                             ring_submit_valid,
     input  logic [DESC_WORDS*APB_DATA_W-1:0] ring_submit_image,
@@ -125,6 +126,7 @@ module pmd_regs_tb
   assign ring_halted               = u_ring.halted;
   assign u_ring.head               = ring_head;
   assign u_ring.halt               = ring_halt;
+  assign u_ring.busy               = ring_busy;
   assign ring_slot_free            = u_ring.slot_free;
   assign u_ring.submit_valid       = ring_submit_valid;
   assign ring_submit_accept        = u_ring.submit_accept;

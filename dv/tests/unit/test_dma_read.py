@@ -35,6 +35,8 @@ SOURCES = [
     "dv/sva/pmd_ram_1r1w_bind.sv",
     "dv/sva/pmd_dma_read_checker.sv",
     "dv/sva/pmd_dma_read_bind.sv",
+    "dv/sva/pmd_dma_ring_checker.sv",
+    "dv/sva/pmd_dma_ring_bind.sv",
     "dv/sva/pmd_dma_arbiter_checker.sv",
     "dv/sva/pmd_dma_arbiter_bind.sv",
     "dv/sva/pmd_dma_fault_merge_checker.sv",
@@ -330,6 +332,7 @@ class Bench:
         self.abort_trigger = None
         self.read_side_valid = []
         self.flush_busy = {}
+        self.ring_busy = {}
 
     async def start(self):
         dut = self.dut
@@ -369,6 +372,7 @@ class Bench:
         self.read_side_valid.append(int(dut.ring_fault.valid.value) or
                                     int(dut.read_fault.valid.value))
         self.flush_busy[self.cycle] = int(dut.flush_busy.value)
+        self.ring_busy[self.cycle] = int(dut.ring_busy.value)
 
         # Streams
         for sink in self.sinks.values():
@@ -605,6 +609,41 @@ async def ring_fetch(dut):
     _one_ring_read_at_a_time(bench)
     bench.check_protocol()
     assert not bench.faults and not bench.halts, f"unexpected faults {bench.faults}"
+
+
+async def _three_entries(bench, size, written, wait=0):
+    """Fetch three descriptors, the first held off the slot for wait cycles after its data."""
+    dut = bench.dut
+    base = bench.pool.buffer(size * DESC_BYTES, offset=0)
+    bench.ring.update(base=base, size=size, enable=1)
+    bench.apb_submit = wait > 0
+    await _fill_ring(bench, base, size, 3, written)
+    await bench.run_until(lambda: int(dut.ring_submit_valid.value), 2000, "first descriptor")
+    for _ in range(wait):
+        await bench.step()
+    bench.apb_submit = False
+    await bench.run_until(lambda: len(bench.submitted) == 3, 4000, "three entries")
+    for _ in range(20):
+        await bench.step()
+    return base
+
+
+@cocotb.test()
+async def ring_busy(dut):
+    """RING_CTRL.BUSY spans each descriptor read and its wait for a slot, and clears when idle."""
+    bench = _bench(dut, latency=20, seed_offset=9)
+    await bench.start()
+    await _three_entries(bench, 8, [], wait=30)
+    requests = [r["cycle"] for r in bench.slave.requests if r["id"] == ID_RING]
+    entries = [cycle for cycle, _, _ in bench.submitted]
+    assert len(requests) == 3 and entries[0] - requests[0] > 30, "the first descriptor did not wait"
+    for request, entry in zip(requests, entries):
+        low = [c for c in range(request - 1, entry + 1) if not bench.ring_busy[c]]
+        assert not low, f"BUSY clear at cycles {low[:4]} between the read at {request} and its entry"
+    idle = [c for c in range(entries[-1] + 1, bench.cycle + 1) if bench.ring_busy[c]]
+    assert not idle, f"BUSY set at cycles {idle[:4]} with the ring empty"
+    bench.check_protocol()
+    dut._log.info("ring_busy: BUSY from the reads at %s to the entries at %s", requests, entries)
 
 
 @cocotb.test()
@@ -982,7 +1021,8 @@ async def reset_mid_traffic(dut):
 # Pytest entry point
 
 TESTCASES = ["ring_fetch", "ring_read_error", "fault_merge", "group_reads", "read_errors",
-             "page_splits", "sustained_rate", "abort_mid_job", "reset_mid_traffic"]
+             "page_splits", "sustained_rate", "abort_mid_job", "reset_mid_traffic",
+             "ring_busy"]
 
 
 @pytest.mark.parametrize("testcase", TESTCASES)

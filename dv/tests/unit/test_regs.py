@@ -84,6 +84,7 @@ def _quiet_inputs(dut):
     dut.label_mod.value = 0
     dut.ring_head.value = 0
     dut.ring_halt.value = 0
+    dut.ring_busy.value = 0
     dut.fault_valid.value = 0
     dut.fault_code.value = 0
     dut.fault_job_id.value = 0
@@ -822,6 +823,30 @@ async def ring_submit_meets_apb(dut):
     ring.task.cancel()
 
 
+@cocotb.test()
+async def ring_busy(dut):
+    """RING_CTRL.BUSY is bit 1, read-only, follows the DMA and sits beside HALTED."""
+    cpe = _cpe()
+    await _start(dut)
+    apb = ApbPort(dut)
+    error = 0 if cpe else 1
+    await FallingEdge(dut.clk)
+    dut.ring_busy.value = 1
+    assert await apb.read(RING_CTRL, error=error) == (2 if cpe else 0)
+    await apb.write(RING_CTRL, 3, error=error)
+    assert await apb.read(RING_CTRL, error=error) == (2 if cpe else 0), "BUSY changed by a write"
+    await FallingEdge(dut.clk)
+    dut.ring_halt.value = 1
+    await FallingEdge(dut.clk)
+    dut.ring_halt.value = 0
+    assert await apb.read(RING_CTRL, error=error) == (3 if cpe else 0)
+    dut.ring_busy.value = 0
+    assert await apb.read(RING_CTRL, error=error) == (1 if cpe else 0)
+    await apb.write(RING_CTRL, 1, error=error)
+    assert await apb.read(RING_CTRL, error=error) == 0
+    dut._log.info("%s: RING_CTRL.BUSY checked", "CPE" if cpe else "handset")
+
+
 @pytest.mark.parametrize("cpe", [0, 1], ids=["handset", "cpe"])
 def test_regs(cpe):
     pmd_sim.run(
@@ -885,6 +910,7 @@ def test_register_header():
     # Codes
     codes = {"JOB_OK": 0, "JOB_DESC_ERROR": 1, "JOB_GROUP_ERROR": 2, "JOB_ABORTED": 3, "JOB_BUS_ERROR": 4}
     codes.update({"FAULT_DESC_FIELD": 1, "FAULT_DESC_DUP_ID": 2, "FAULT_ABORTED": 10, "FAULT_RING_FETCH": 12})
+    codes.update({"RING_CTRL_HALTED": 1 << 0, "RING_CTRL_BUSY": 1 << 1})
     for name, value in codes.items():
         assert defines[name] == value, f"PMD_{name}"
         checked += 1
