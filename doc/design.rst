@@ -310,7 +310,10 @@ register file accepts it. After a failed read it waits until HALTED is set befor
 read again, so a clear of HALTED always restarts from the failing entry. It drives
 ``busy`` on ``pmd_ring_if`` (RING_CTRL.BUSY) from the read request until the descriptor
 enters, and after a failed read until HALTED shows, so that firmware never reads the ring
-as idle and not halted while a fetch is still open. The arbiter grants
+as idle and not halted while a fetch is still open.
+The register file pulses ``head_clear`` on ``pmd_ring_if`` in the access cycle of every
+write to RING_BASE_LO, RING_BASE_HI or RING_SIZE, whatever its strobes, and the ring unit
+sets RING_HEAD to zero at that edge, also over a descriptor that enters in the same cycle. The arbiter grants
 the ring first and keeps a grant until ``arready``, so the address stays stable. Read data
 is registered once before it is routed, and ``rready`` is ``rst_n``. The fault merge keeps a
 two-entry queue per side and sends the lower code first, the read side on a tie.

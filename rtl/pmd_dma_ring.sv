@@ -97,6 +97,11 @@ module pmd_dma_ring
           end
         end
       endcase
+
+      // A base or size write resets the head, even over a descriptor entering with it
+      if (ring.head_clear) begin
+        head <= '0;
+      end
     end
   end
 

@@ -545,10 +545,14 @@ module pmd_regs
     assign ring_halted = 1'b0;
   end
 
+  // Reset the ring head on every write of the base or size, whatever the strobes
+  assign ring.head_clear = CPE && write_access && (address == ADDR_RING_BASE_LO ||
+      address == ADDR_RING_BASE_HI || address == ADDR_RING_SIZE);
+
   assign ring.enable = ring_enable;
-  assign ring.base   = ring_base;
-  assign ring.size   = ring_size;
-  assign ring.tail   = ring_tail;
+  assign ring.base = ring_base;
+  assign ring.size = ring_size;
+  assign ring.tail = ring_tail;
   assign ring.halted = ring_halted;
 
 endmodule

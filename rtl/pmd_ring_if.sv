@@ -14,6 +14,9 @@ interface pmd_ring_if (
   logic [RING_INDEX_W-1:0]                 tail;
   logic                                    halted;
 
+  // RING_HEAD back to zero on a write of the base or size
+  logic                                    head_clear;
+
   // Ring progress from the DMA, halt as a one-cycle pulse
   // busy covers a descriptor read in flight and a fetched descriptor waiting for a slot.
   logic [RING_INDEX_W-1:0]                 head;
@@ -34,6 +37,7 @@ interface pmd_ring_if (
       output size,
       output tail,
       output halted,
+      output head_clear,
       output slot_free,
       output submit_accept,
       input head,
@@ -49,6 +53,7 @@ interface pmd_ring_if (
       input size,
       input tail,
       input halted,
+      input head_clear,
       input slot_free,
       input submit_accept,
       output head,

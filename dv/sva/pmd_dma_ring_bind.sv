@@ -8,6 +8,7 @@ bind pmd_dma_ring pmd_dma_ring_checker u_dma_ring_checker (
     .submit_valid (ring.submit_valid),
     .submit_accept(ring.submit_accept),
     .halted       (ring.halted),
+    .head_clear   (ring.head_clear),
     .head         (ring.head),
     .busy         (ring.busy)
 );

@@ -11,6 +11,7 @@ module pmd_dma_ring_checker
     input logic                    submit_valid,
     input logic                    submit_accept,
     input logic                    halted,
+    input logic                    head_clear,
     input logic [RING_INDEX_W-1:0] head,
     input logic                    busy
 );
@@ -37,10 +38,14 @@ module pmd_dma_ring_checker
   assert property ($fell(busy) |-> $past(submit_accept) || halted)
   else $error("RING_CTRL.BUSY fell without an entry or a halt");
 
-  // RING_HEAD moves only by an entry
+  // RING_HEAD moves only by an entry or a base or size write
+  a_head_clear :
+  assert property (head_clear |=> head == '0)
+  else $error("RING_HEAD not zero after a base or size write");
+
   a_head_moves :
-  assert property (##1 head != $past(head) |-> $past(submit_accept))
-  else $error("RING_HEAD changed without an entry");
+  assert property (##1 head != $past(head) |-> $past(submit_accept) || $past(head_clear))
+  else $error("RING_HEAD changed without an entry or a clear");
 
   c_busy_waiting :
   cover property (submit_valid && !submit_accept);

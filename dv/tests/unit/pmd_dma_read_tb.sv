@@ -33,6 +33,7 @@ module pmd_dma_read_tb
     input  logic                             ring_halted,
     input  logic                             ring_slot_free,
     input  logic                             ring_submit_accept,
+    input  logic                             ring_head_clear,
     output logic [         RING_INDEX_W-1:0] ring_head,
     output logic                             ring_halt,
     output logic                             ring_busy,
@@ -208,6 +209,7 @@ module pmd_dma_read_tb
   assign ring.halted = ring_halted;
   assign ring.slot_free = ring_slot_free;
   assign ring.submit_accept = ring_submit_accept;
+  assign ring.head_clear = ring_head_clear;
   assign ring_head = ring.head;
   assign ring_halt = ring.halt;
   assign ring_busy = ring.busy;

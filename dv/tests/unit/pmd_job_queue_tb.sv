@@ -130,7 +130,8 @@ module pmd_job_queue_tb
   assign u_ring.submit_image = '0;
   assign unused_outputs = ^{kbest_clk_force, u_tables.threshold, u_tables.axis_label,
                             u_tables.bit_map, u_ring.enable, u_ring.base, u_ring.size,
-                            u_ring.tail, u_ring.halted, u_ring.slot_free, u_ring.submit_accept};
+                            u_ring.tail, u_ring.halted, u_ring.slot_free, u_ring.submit_accept,
+                            u_ring.head_clear};
 
   // Observe the queue's own fault events
   assign fault_valid = u_fault[0].valid;

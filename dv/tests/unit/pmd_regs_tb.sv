@@ -48,6 +48,7 @@ module pmd_regs_tb
     input  logic [                      8:0] ring_head,
     input  logic                             ring_halt,
     input  logic                             ring_busy,
+    output logic                             ring_head_clear,
     output logic                             ring_slot_free,
     input  logic                             ring_submit_valid,
     input  logic [DESC_WORDS*APB_DATA_W-1:0] ring_submit_image,
@@ -127,6 +128,7 @@ module pmd_regs_tb
   assign u_ring.head               = ring_head;
   assign u_ring.halt               = ring_halt;
   assign u_ring.busy               = ring_busy;
+  assign ring_head_clear           = u_ring.head_clear;
   assign ring_slot_free            = u_ring.slot_free;
   assign u_ring.submit_valid       = ring_submit_valid;
   assign ring_submit_accept        = u_ring.submit_accept;

@@ -333,6 +333,7 @@ class Bench:
         self.read_side_valid = []
         self.flush_busy = {}
         self.ring_busy = {}
+        self.head_clear = False
 
     async def start(self):
         dut = self.dut
@@ -342,7 +343,7 @@ class Bench:
                      "ring_slot_free", "ring_submit_accept", "job_start_valid", "job_start_ready",
                      "job_id", "job_layers", "job_group_rbs", "job_group_count", "job_channel_addr",
                      "job_re_addr", "job_slot", "job_placeholder", "job_abort_valid",
-                     "job_abort_slot", "ch_tready", "re_tready", "write_fault_valid",
+                     "job_abort_slot", "ch_tready", "re_tready", "write_fault_valid", "ring_head_clear",
                      "write_fault_code", "write_fault_job_id", "write_fault_group_index"):
             getattr(dut, name).value = 0
         for _ in range(4):
@@ -373,6 +374,8 @@ class Bench:
                                     int(dut.read_fault.valid.value))
         self.flush_busy[self.cycle] = int(dut.flush_busy.value)
         self.ring_busy[self.cycle] = int(dut.ring_busy.value)
+        dut.ring_head_clear.value = int(self.head_clear)
+        self.head_clear = False
 
         # Streams
         for sink in self.sinks.values():
@@ -645,6 +648,36 @@ async def ring_busy(dut):
     bench.check_protocol()
     dut._log.info("ring_busy: BUSY from the reads at %s to the entries at %s", requests, entries)
 
+
+@cocotb.test()
+async def ring_head_clear(dut):
+    """A head clear with the ring stopped sets RING_HEAD to zero, and the fetch restarts at entry 0."""
+    bench = _bench(dut, latency=20, seed_offset=10)
+    await bench.start()
+    size = 8
+    written = []
+    base = await _three_entries(bench, size, written)
+    bench.ring["enable"] = 0
+    await bench.step()
+    assert int(dut.ring_head.value) == 3
+    bench.head_clear = True
+    await bench.step()
+    await bench.step()
+    assert int(dut.ring_head.value) == 0, f"RING_HEAD {int(dut.ring_head.value)} after the clear"
+
+    # Firmware then writes RING_TAIL, and the fetch starts again from entry 0
+    bench.ring["tail"] = 0
+    await _fill_ring(bench, base, size, 2, written)
+    bench.ring["enable"] = 1
+    await bench.run_until(lambda: len(bench.submitted) == 5, 4000, "entries after the clear")
+    heads = [head for _, head, _ in bench.submitted[3:]]
+    assert heads == [0, 1], f"entries at heads {heads} after the clear"
+    for (_, _, image), (_, payload) in zip(bench.submitted[3:], written[3:]):
+        assert image == int.from_bytes(payload, "little"), "descriptor image differs after the clear"
+    addresses = [r["addr"] for r in bench.slave.requests if r["id"] == ID_RING][3:]
+    assert addresses == [base, base + DESC_BYTES], f"reads at {[hex(a) for a in addresses]}"
+    bench.check_protocol()
+    dut._log.info("ring_head_clear: RING_HEAD cleared and the ring restarted at entry 0")
 
 @cocotb.test()
 async def ring_read_error(dut):
@@ -1022,7 +1055,7 @@ async def reset_mid_traffic(dut):
 
 TESTCASES = ["ring_fetch", "ring_read_error", "fault_merge", "group_reads", "read_errors",
              "page_splits", "sustained_rate", "abort_mid_job", "reset_mid_traffic",
-             "ring_busy"]
+             "ring_busy", "ring_head_clear"]
 
 
 @pytest.mark.parametrize("testcase", TESTCASES)

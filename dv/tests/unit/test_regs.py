@@ -847,6 +847,43 @@ async def ring_busy(dut):
     dut._log.info("%s: RING_CTRL.BUSY checked", "CPE" if cpe else "handset")
 
 
+@cocotb.test()
+async def ring_head_clear(dut):
+    """Every write of RING_BASE_LO, RING_BASE_HI or RING_SIZE clears RING_HEAD once."""
+    cpe = _cpe()
+    await _start(dut)
+    apb = ApbPort(dut)
+    clears = []
+    cycle = 0
+
+    async def watch():
+        nonlocal cycle
+        while True:
+            await FallingEdge(dut.clk)
+            await ReadOnly()
+            cycle += 1
+            if int(dut.ring_head_clear.value):
+                clears.append(cycle)
+
+    watcher = cocotb.start_soon(watch())
+    error = 0 if cpe else 1
+
+    # Base and size writes clear the head, whatever their strobes, and other ring writes do not
+    writes = [(RING_BASE_LO, 0x1000, 0xF, 1), (RING_BASE_HI, 0x2, 0xF, 1), (RING_SIZE, 8, 0xF, 1),
+              (RING_SIZE, 8, 0x0, 1), (RING_BASE_LO, 0, 0x2, 1), (RING_TAIL, 3, 0xF, 0),
+              (RING_CTRL, 1, 0xF, 0), (RING_HEAD, 0, 0xF, 0)]
+    for offset, data, strobe, clear in writes:
+        before = len(clears)
+        await apb.write(offset, data, strobe=strobe, error=error)
+        await apb.read(offset, error=error)
+        want = clear if cpe else 0
+        assert len(clears) - before == want, (
+            f"write {offset:#05x} strobe {strobe:#x}: {len(clears) - before} head clears, expected {want}"
+        )
+    watcher.cancel()
+    dut._log.info("%s: %d head clears from %d ring writes", "CPE" if cpe else "handset", len(clears),
+                  len(writes))
+
 @pytest.mark.parametrize("cpe", [0, 1], ids=["handset", "cpe"])
 def test_regs(cpe):
     pmd_sim.run(
