@@ -41,6 +41,7 @@ Core ports
 Both tops instantiate ``pmd_core`` with the same ports. The CPE top places ``pmd_dma``
 between the core and the AXI4 master, and the handset top wires the core to its streams.
 
+================ ==================== ==================================================
 Port             Interface            Use
 ================ ==================== ==================================================
 ``ch``, ``re``   ``pmd_axis_if``      Channel and RE packets. ``tuser`` marks a read error
@@ -48,6 +49,8 @@ Port             Interface            Use
 ``llr``          ``pmd_axis_if``      LLR and status beats. ``tuser`` is an ``llr_user_t``
                                       with the status marker, slot and group index
 ``job``          ``pmd_job_if``       Job start and abort, seen by the DMA as a monitor
+``flush``        ``pmd_flush_if``     ``busy`` while the DMA drains an aborted job (tied
+                                      low in the handset)
 ``group_status`` ``pmd_status_if``    One pulse per status beat that leaves the packer
 ``retired``      ``pmd_status_if``    One pulse per group whose status has left the block
 ``ring``         ``pmd_ring_if``      Ring registers and the ring descriptor submit
@@ -129,7 +132,7 @@ List LLR label store    1         32 x 80 (2,560)    flops                  flop
 Packer group fields     1         32 x 102 (3,264)   flops                  flops                   4,096 bits or fewer, read
 (``pmd_pack``)                                                                                      at several contexts in one
                                                                                                     cycle
-RE issue context copy   1         32 x 42 (1,344)    flops                  flops                   4,096 bits or fewer,
+RE issue context copy   1         32 x 18 (576)      flops                  flops                   4,096 bits or fewer,
 (``pmd_re_issue``)                                                                                  control state
 ======================= ========= ================== ====================== ======================= ==========================
 
@@ -162,6 +165,17 @@ output backpressure cost no throughput and cannot mix parameters (DR1).
 The number of contexts covers the group-path latency at the minimum group period. In the
 handset the QRD alone holds ten 48-cycle periods, so eight contexts were too few.
 
+Flag faults
+-----------
+
+The normalizer raises SIGMA_ZERO, ZERO_LAYER and both INPUT_SAT events of a group before
+the group waits for a context, so a slow packer cannot delay them. Whether a received
+sample overflows in the RE issue is known once the exponent is, because a component v
+overflows the shift s exactly when v, or ~v for a negative v, reaches 2^(Y_W - 1 - s).
+Ingest ORs those magnitudes over the RE payload of the group, and the normalizer compares
+the result with the group's shift. The RE issue still counts the overflowed components in
+each RE's tag for the status word, but it raises no fault.
+
 Abort of a running job
 ----------------------
 
@@ -181,6 +195,14 @@ A job whose input ingest ended early has no group with its last index. Ingest ra
 with ``done_cut`` once the normalizer is idle, so every group it read holds a context by
 then, and the job queue finishes the job when the packer reports that its slot holds no
 context and no status of the slot is pending.
+
+In the CPE the input of the aborted job does not stop at once, because the DMA completes
+the packets it has begun. While ingest is ending the job and ``busy`` is high on
+``pmd_flush_if``, it pops every beat of both input buffers without classifying it, and
+after ``busy`` falls it goes on until both buffers are empty. Only then does it raise done
+and take the next job, so no beat of the aborted job can be matched against a later job
+that reuses its ID. In the handset ``busy`` is tied low and the job ends as soon as the
+normalizer is idle, leaving any later packets of the job to the stray rules.
 
 Latencies and intervals
 -----------------------
@@ -277,13 +299,21 @@ of the packet's beats, shown on ``tlast``.
 When an abort hits the job that the engine holds, it stops issuing and both streams drain.
 A stream that has offered a header keeps taking the reserved beats of that packet, and once
 nothing reserved is left it sends the rest of the packet as zero beats. Everything else
-that arrives is dropped, and the packet queue is cleared. The engine takes the next job
-once both streams are empty and no burst is in flight. A job that starts during the drain
-waits in a one-entry register, and an abort of that job clears it.
+that arrives is dropped, and the packet queue is cleared. The drain register drives
+``busy`` on ``pmd_flush_if`` and falls once both streams are empty and no burst is in
+flight, which holds ingest in its flush. The engine takes the next job after that. A job
+can start during a drain only when the abort hit a job whose input ingest had already
+finished, and it then waits in a one-entry register, which an abort of that job clears.
 
 The ring unit reads one descriptor at a time and holds it on the submit path until the
 register file accepts it. After a failed read it waits until HALTED is set before it may
-read again, so a clear of HALTED always restarts from the failing entry. The arbiter grants
+read again, so a clear of HALTED always restarts from the failing entry. It drives
+``busy`` on ``pmd_ring_if`` (RING_CTRL.BUSY) from the read request until the descriptor
+enters, and after a failed read until HALTED shows, so that firmware never reads the ring
+as idle and not halted while a fetch is still open.
+The register file pulses ``head_clear`` on ``pmd_ring_if`` in the access cycle of every
+write to RING_BASE_LO, RING_BASE_HI or RING_SIZE, whatever its strobes, and the ring unit
+sets RING_HEAD to zero at that edge, also over a descriptor that enters in the same cycle. The arbiter grants
 the ring first and keeps a grant until ``arready``, so the address stays stable. Read data
 is registered once before it is routed, and ``rready`` is ``rst_n``. The fault merge keeps a
 two-entry queue per side and sends the lower code first, the read side on a tie.

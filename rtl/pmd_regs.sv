@@ -26,7 +26,6 @@ module pmd_regs
            pmd_ring_if.regs                      ring,
            pmd_fault_if.sink                     fault_queue,
            pmd_fault_if.sink                     fault_ingest,
-           pmd_fault_if.sink                     fault_issue,
            pmd_fault_if.sink                     fault_qrd,
            pmd_fault_if.sink                     fault_dma,
            pmd_status_if.sink                    status
@@ -76,7 +75,7 @@ module pmd_regs
   localparam int unsigned IRQ_SUBMIT_OVERFLOW = 3;
   localparam int unsigned IRQ_CAUSES = 4;
 
-  localparam int unsigned FAULT_SOURCES = 5;
+  localparam int unsigned FAULT_SOURCES = 4;
   localparam int unsigned FAULT_COUNT_W = 16;
   localparam int unsigned STAT_W = 32;
 
@@ -236,7 +235,7 @@ module pmd_regs
         ADDR_RING_SIZE:    read_data = word_t'(ring_size);
         ADDR_RING_HEAD:    read_data = word_t'(ring.head);
         ADDR_RING_TAIL:    read_data = word_t'(ring_tail);
-        default:           read_data = word_t'(ring_halted);
+        default:           read_data = word_t'({ring.busy, ring_halted});
       endcase
     end else begin
       case (address)
@@ -329,18 +328,14 @@ module pmd_regs
     event_code[1]   = fault_ingest.code;
     event_job_id[1] = fault_ingest.job_id;
     event_group[1]  = fault_ingest.group_index;
-    event_valid[2]  = fault_issue.valid;
-    event_code[2]   = fault_issue.code;
-    event_job_id[2] = fault_issue.job_id;
-    event_group[2]  = fault_issue.group_index;
-    event_valid[3]  = fault_qrd.valid;
-    event_code[3]   = fault_qrd.code;
-    event_job_id[3] = fault_qrd.job_id;
-    event_group[3]  = fault_qrd.group_index;
-    event_valid[4]  = fault_dma.valid;
-    event_code[4]   = fault_dma.code;
-    event_job_id[4] = fault_dma.job_id;
-    event_group[4]  = fault_dma.group_index;
+    event_valid[2]  = fault_qrd.valid;
+    event_code[2]   = fault_qrd.code;
+    event_job_id[2] = fault_qrd.job_id;
+    event_group[2]  = fault_qrd.group_index;
+    event_valid[3]  = fault_dma.valid;
+    event_code[3]   = fault_dma.code;
+    event_job_id[3] = fault_dma.job_id;
+    event_group[3]  = fault_dma.group_index;
   end
 
   // Pick the lowest code of the cycle
@@ -550,10 +545,14 @@ module pmd_regs
     assign ring_halted = 1'b0;
   end
 
+  // Reset the ring head on every write of the base or size, whatever the strobes
+  assign ring.head_clear = CPE && write_access && (address == ADDR_RING_BASE_LO ||
+      address == ADDR_RING_BASE_HI || address == ADDR_RING_SIZE);
+
   assign ring.enable = ring_enable;
-  assign ring.base   = ring_base;
-  assign ring.size   = ring_size;
-  assign ring.tail   = ring_tail;
+  assign ring.base = ring_base;
+  assign ring.size = ring_size;
+  assign ring.tail = ring_tail;
   assign ring.halted = ring_halted;
 
 endmodule

@@ -14,9 +14,14 @@ interface pmd_ring_if (
   logic [RING_INDEX_W-1:0]                 tail;
   logic                                    halted;
 
+  // RING_HEAD back to zero on a write of the base or size
+  logic                                    head_clear;
+
   // Ring progress from the DMA, halt as a one-cycle pulse
+  // busy covers a descriptor read in flight and a fetched descriptor waiting for a slot.
   logic [RING_INDEX_W-1:0]                 head;
   logic                                    halt;
+  logic                                    busy;
 
   // Descriptor fetched from the ring, entered as a submit would be
   // submit_image is held with submit_valid until submit_accept. An APB
@@ -32,10 +37,12 @@ interface pmd_ring_if (
       output size,
       output tail,
       output halted,
+      output head_clear,
       output slot_free,
       output submit_accept,
       input head,
       input halt,
+      input busy,
       input submit_valid,
       input submit_image
   );
@@ -46,10 +53,12 @@ interface pmd_ring_if (
       input size,
       input tail,
       input halted,
+      input head_clear,
       input slot_free,
       input submit_accept,
       output head,
       output halt,
+      output busy,
       output submit_valid,
       output submit_image
   );

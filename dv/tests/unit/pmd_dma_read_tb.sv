@@ -33,8 +33,10 @@ module pmd_dma_read_tb
     input  logic                             ring_halted,
     input  logic                             ring_slot_free,
     input  logic                             ring_submit_accept,
+    input  logic                             ring_head_clear,
     output logic [         RING_INDEX_W-1:0] ring_head,
     output logic                             ring_halt,
+    output logic                             ring_busy,
     output logic                             ring_submit_valid,
     output logic [DESC_WORDS*APB_DATA_W-1:0] ring_submit_image,
 
@@ -51,6 +53,7 @@ module pmd_dma_read_tb
     input logic                     job_placeholder,
     input logic                     job_abort_valid,
     input logic [       SLOT_W-1:0] job_abort_slot,
+    output logic                    flush_busy,
 
     // Packet streams
     output logic              ch_tvalid,
@@ -84,6 +87,10 @@ module pmd_dma_read_tb
       .rst_n(rst_n)
   );
   pmd_job_if job (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  pmd_flush_if flush (
       .clk  (clk),
       .rst_n(rst_n)
   );
@@ -148,6 +155,7 @@ module pmd_dma_read_tb
       .clk  (clk),
       .rst_n(rst_n),
       .job  (job),
+      .flush(flush),
       .ar   (data_ar),
       .r    (data_r),
       .ch   (ch),
@@ -201,8 +209,10 @@ module pmd_dma_read_tb
   assign ring.halted = ring_halted;
   assign ring.slot_free = ring_slot_free;
   assign ring.submit_accept = ring_submit_accept;
+  assign ring.head_clear = ring_head_clear;
   assign ring_head = ring.head;
   assign ring_halt = ring.halt;
+  assign ring_busy = ring.busy;
   assign ring_submit_valid = ring.submit_valid;
   assign ring_submit_image = ring.submit_image;
 
@@ -229,6 +239,7 @@ module pmd_dma_read_tb
   assign job.done_valid = 1'b0;
   assign job.done_slot = '0;
   assign job.done_cut = 1'b0;
+  assign flush_busy = flush.busy;
 
   // Streams
   assign ch_tvalid = ch.tvalid;

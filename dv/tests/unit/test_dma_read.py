@@ -18,6 +18,7 @@ SOURCES = [
     "rtl/pmd_axis_if.sv",
     "rtl/pmd_fault_if.sv",
     "rtl/pmd_job_if.sv",
+    "rtl/pmd_flush_if.sv",
     "rtl/pmd_ring_if.sv",
     "rtl/pmd_dma_ar_if.sv",
     "rtl/pmd_dma_r_if.sv",
@@ -34,6 +35,8 @@ SOURCES = [
     "dv/sva/pmd_ram_1r1w_bind.sv",
     "dv/sva/pmd_dma_read_checker.sv",
     "dv/sva/pmd_dma_read_bind.sv",
+    "dv/sva/pmd_dma_ring_checker.sv",
+    "dv/sva/pmd_dma_ring_bind.sv",
     "dv/sva/pmd_dma_arbiter_checker.sv",
     "dv/sva/pmd_dma_arbiter_bind.sv",
     "dv/sva/pmd_dma_fault_merge_checker.sv",
@@ -328,6 +331,9 @@ class Bench:
         self.abort_pulse = None
         self.abort_trigger = None
         self.read_side_valid = []
+        self.flush_busy = {}
+        self.ring_busy = {}
+        self.head_clear = False
 
     async def start(self):
         dut = self.dut
@@ -337,7 +343,7 @@ class Bench:
                      "ring_slot_free", "ring_submit_accept", "job_start_valid", "job_start_ready",
                      "job_id", "job_layers", "job_group_rbs", "job_group_count", "job_channel_addr",
                      "job_re_addr", "job_slot", "job_placeholder", "job_abort_valid",
-                     "job_abort_slot", "ch_tready", "re_tready", "write_fault_valid",
+                     "job_abort_slot", "ch_tready", "re_tready", "write_fault_valid", "ring_head_clear",
                      "write_fault_code", "write_fault_job_id", "write_fault_group_index"):
             getattr(dut, name).value = 0
         for _ in range(4):
@@ -366,6 +372,10 @@ class Bench:
                                 int(dut.fault_group_index.value), self.cycle))
         self.read_side_valid.append(int(dut.ring_fault.valid.value) or
                                     int(dut.read_fault.valid.value))
+        self.flush_busy[self.cycle] = int(dut.flush_busy.value)
+        self.ring_busy[self.cycle] = int(dut.ring_busy.value)
+        dut.ring_head_clear.value = int(self.head_clear)
+        self.head_clear = False
 
         # Streams
         for sink in self.sinks.values():
@@ -604,6 +614,71 @@ async def ring_fetch(dut):
     assert not bench.faults and not bench.halts, f"unexpected faults {bench.faults}"
 
 
+async def _three_entries(bench, size, written, wait=0):
+    """Fetch three descriptors, the first held off the slot for wait cycles after its data."""
+    dut = bench.dut
+    base = bench.pool.buffer(size * DESC_BYTES, offset=0)
+    bench.ring.update(base=base, size=size, enable=1)
+    bench.apb_submit = wait > 0
+    await _fill_ring(bench, base, size, 3, written)
+    await bench.run_until(lambda: int(dut.ring_submit_valid.value), 2000, "first descriptor")
+    for _ in range(wait):
+        await bench.step()
+    bench.apb_submit = False
+    await bench.run_until(lambda: len(bench.submitted) == 3, 4000, "three entries")
+    for _ in range(20):
+        await bench.step()
+    return base
+
+
+@cocotb.test()
+async def ring_busy(dut):
+    """RING_CTRL.BUSY spans each descriptor read and its wait for a slot, and clears when idle."""
+    bench = _bench(dut, latency=20, seed_offset=9)
+    await bench.start()
+    await _three_entries(bench, 8, [], wait=30)
+    requests = [r["cycle"] for r in bench.slave.requests if r["id"] == ID_RING]
+    entries = [cycle for cycle, _, _ in bench.submitted]
+    assert len(requests) == 3 and entries[0] - requests[0] > 30, "the first descriptor did not wait"
+    for request, entry in zip(requests, entries):
+        low = [c for c in range(request - 1, entry + 1) if not bench.ring_busy[c]]
+        assert not low, f"BUSY clear at cycles {low[:4]} between the read at {request} and its entry"
+    idle = [c for c in range(entries[-1] + 1, bench.cycle + 1) if bench.ring_busy[c]]
+    assert not idle, f"BUSY set at cycles {idle[:4]} with the ring empty"
+    bench.check_protocol()
+    dut._log.info("ring_busy: BUSY from the reads at %s to the entries at %s", requests, entries)
+
+
+@cocotb.test()
+async def ring_head_clear(dut):
+    """A head clear with the ring stopped sets RING_HEAD to zero, and the fetch restarts at entry 0."""
+    bench = _bench(dut, latency=20, seed_offset=10)
+    await bench.start()
+    size = 8
+    written = []
+    base = await _three_entries(bench, size, written)
+    bench.ring["enable"] = 0
+    await bench.step()
+    assert int(dut.ring_head.value) == 3
+    bench.head_clear = True
+    await bench.step()
+    await bench.step()
+    assert int(dut.ring_head.value) == 0, f"RING_HEAD {int(dut.ring_head.value)} after the clear"
+
+    # Firmware then writes RING_TAIL, and the fetch starts again from entry 0
+    bench.ring["tail"] = 0
+    await _fill_ring(bench, base, size, 2, written)
+    bench.ring["enable"] = 1
+    await bench.run_until(lambda: len(bench.submitted) == 5, 4000, "entries after the clear")
+    heads = [head for _, head, _ in bench.submitted[3:]]
+    assert heads == [0, 1], f"entries at heads {heads} after the clear"
+    for (_, _, image), (_, payload) in zip(bench.submitted[3:], written[3:]):
+        assert image == int.from_bytes(payload, "little"), "descriptor image differs after the clear"
+    addresses = [r["addr"] for r in bench.slave.requests if r["id"] == ID_RING][3:]
+    assert addresses == [base, base + DESC_BYTES], f"reads at {[hex(a) for a in addresses]}"
+    bench.check_protocol()
+    dut._log.info("ring_head_clear: RING_HEAD cleared and the ring restarted at entry 0")
+
 @cocotb.test()
 async def ring_read_error(dut):
     """An error on a descriptor beat halts the ring; clearing HALTED reads the entry again."""
@@ -804,7 +879,8 @@ async def _abort_case(bench, job, after, trigger, what):
     abort_cycle = bench.aborts[-1][0]
     bench.job_pulse = after
     await bench.step()
-    await bench.run_until(lambda: not int(dut.u_read.cut.value), 20000, f"{what}: drain")
+    await bench.run_until(lambda: not int(dut.flush_busy.value), 20000, f"{what}: drain")
+    flush_end = bench.cycle
     last_old_beat = max(cycle for cycle, rid, _ in bench.r_beats if rid == ID_DATA)
     await bench.run_until(lambda: all(len(bench.sinks[k].packets) > first[k] and
                                       bench.sinks[k].packets[-1]["header"] & 0xFF == after.job_id
@@ -863,6 +939,18 @@ async def _abort_case(bench, job, after, trigger, what):
         dut._log.info("%s: stream %d carried %d of %d packets of the aborted job", what, kind,
                       len(cut), job.groups)
     bench.check_packets([after], {k: len(bench.sinks[k].packets) - after.groups for k in first})
+
+    # The flush holds ingest off from the cycle after the abort until the last packet begun
+    # has ended and the last read issued for the job has arrived
+    last_cut_beat = max((p["end"] for kind in (CHANNEL, RE)
+                         for p in bench.sinks[kind].packets[first[kind]:]
+                         if p["header"] & 0xFF == job.job_id), default=abort_cycle)
+    held_until = max(last_cut_beat, last_old_beat)
+    low = [c for c in range(abort_cycle + 1, held_until + 1) if not bench.flush_busy[c]]
+    assert not low, f"{what}: flush low at cycles {low[:5]} before the job's input was complete"
+    assert flush_end > held_until, f"{what}: flush ended at {flush_end}, input ended at {held_until}"
+    dut._log.info("%s: flush from cycle %d to %d, last beat of the aborted job at %d", what,
+                  abort_cycle + 1, flush_end, held_until)
     return filled
 
 
@@ -966,7 +1054,8 @@ async def reset_mid_traffic(dut):
 # Pytest entry point
 
 TESTCASES = ["ring_fetch", "ring_read_error", "fault_merge", "group_reads", "read_errors",
-             "page_splits", "sustained_rate", "abort_mid_job", "reset_mid_traffic"]
+             "page_splits", "sustained_rate", "abort_mid_job", "reset_mid_traffic",
+             "ring_busy", "ring_head_clear"]
 
 
 @pytest.mark.parametrize("testcase", TESTCASES)

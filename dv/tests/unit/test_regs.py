@@ -54,7 +54,7 @@ from ctrl_bench import (
     table_words,
 )
 
-SOURCES = 5
+SOURCES = 4
 FAULT_CODES = 16
 
 
@@ -84,6 +84,7 @@ def _quiet_inputs(dut):
     dut.label_mod.value = 0
     dut.ring_head.value = 0
     dut.ring_halt.value = 0
+    dut.ring_busy.value = 0
     dut.fault_valid.value = 0
     dut.fault_code.value = 0
     dut.fault_job_id.value = 0
@@ -449,10 +450,10 @@ async def fault_counter_saturates(dut):
     apb = ApbPort(dut)
     await FallingEdge(dut.clk)
 
-    # Raise code 9 on all five sources until the counter must saturate
-    dut.fault_valid.value = 0x1F
+    # Raise code 9 on every source until the counter must saturate
+    dut.fault_valid.value = (1 << SOURCES) - 1
     dut.fault_code.value = sum(9 << (4 * source) for source in range(SOURCES))
-    cycles = 0xFFFF // 5 + 10
+    cycles = 0xFFFF // SOURCES + 10
     for cycle in range(cycles):
         await FallingEdge(dut.clk)
         if cycle % 5000 == 4999:
@@ -465,7 +466,7 @@ async def fault_counter_saturates(dut):
     await FallingEdge(dut.clk)
     dut.fault_valid.value = 0
     value = await apb.read(FAULT_COUNT + 4 * 9)
-    assert value == 5, f"counter after clear and one more cycle of faults reads {value}"
+    assert value == SOURCES, f"counter after clear and one more cycle of faults reads {value}"
     capture = await apb.read(FAULT_CAPTURE)
     assert capture & 1 and (capture >> 4) & 0xF == 9
     dut._log.info("counter saturated after %d cycles and cleared", cycles)
@@ -822,6 +823,67 @@ async def ring_submit_meets_apb(dut):
     ring.task.cancel()
 
 
+@cocotb.test()
+async def ring_busy(dut):
+    """RING_CTRL.BUSY is bit 1, read-only, follows the DMA and sits beside HALTED."""
+    cpe = _cpe()
+    await _start(dut)
+    apb = ApbPort(dut)
+    error = 0 if cpe else 1
+    await FallingEdge(dut.clk)
+    dut.ring_busy.value = 1
+    assert await apb.read(RING_CTRL, error=error) == (2 if cpe else 0)
+    await apb.write(RING_CTRL, 3, error=error)
+    assert await apb.read(RING_CTRL, error=error) == (2 if cpe else 0), "BUSY changed by a write"
+    await FallingEdge(dut.clk)
+    dut.ring_halt.value = 1
+    await FallingEdge(dut.clk)
+    dut.ring_halt.value = 0
+    assert await apb.read(RING_CTRL, error=error) == (3 if cpe else 0)
+    dut.ring_busy.value = 0
+    assert await apb.read(RING_CTRL, error=error) == (1 if cpe else 0)
+    await apb.write(RING_CTRL, 1, error=error)
+    assert await apb.read(RING_CTRL, error=error) == 0
+    dut._log.info("%s: RING_CTRL.BUSY checked", "CPE" if cpe else "handset")
+
+
+@cocotb.test()
+async def ring_head_clear(dut):
+    """Every write of RING_BASE_LO, RING_BASE_HI or RING_SIZE clears RING_HEAD once."""
+    cpe = _cpe()
+    await _start(dut)
+    apb = ApbPort(dut)
+    clears = []
+    cycle = 0
+
+    async def watch():
+        nonlocal cycle
+        while True:
+            await FallingEdge(dut.clk)
+            await ReadOnly()
+            cycle += 1
+            if int(dut.ring_head_clear.value):
+                clears.append(cycle)
+
+    watcher = cocotb.start_soon(watch())
+    error = 0 if cpe else 1
+
+    # Base and size writes clear the head, whatever their strobes, and other ring writes do not
+    writes = [(RING_BASE_LO, 0x1000, 0xF, 1), (RING_BASE_HI, 0x2, 0xF, 1), (RING_SIZE, 8, 0xF, 1),
+              (RING_SIZE, 8, 0x0, 1), (RING_BASE_LO, 0, 0x2, 1), (RING_TAIL, 3, 0xF, 0),
+              (RING_CTRL, 1, 0xF, 0), (RING_HEAD, 0, 0xF, 0)]
+    for offset, data, strobe, clear in writes:
+        before = len(clears)
+        await apb.write(offset, data, strobe=strobe, error=error)
+        await apb.read(offset, error=error)
+        want = clear if cpe else 0
+        assert len(clears) - before == want, (
+            f"write {offset:#05x} strobe {strobe:#x}: {len(clears) - before} head clears, expected {want}"
+        )
+    watcher.cancel()
+    dut._log.info("%s: %d head clears from %d ring writes", "CPE" if cpe else "handset", len(clears),
+                  len(writes))
+
 @pytest.mark.parametrize("cpe", [0, 1], ids=["handset", "cpe"])
 def test_regs(cpe):
     pmd_sim.run(
@@ -885,6 +947,7 @@ def test_register_header():
     # Codes
     codes = {"JOB_OK": 0, "JOB_DESC_ERROR": 1, "JOB_GROUP_ERROR": 2, "JOB_ABORTED": 3, "JOB_BUS_ERROR": 4}
     codes.update({"FAULT_DESC_FIELD": 1, "FAULT_DESC_DUP_ID": 2, "FAULT_ABORTED": 10, "FAULT_RING_FETCH": 12})
+    codes.update({"RING_CTRL_HALTED": 1 << 0, "RING_CTRL_BUSY": 1 << 1})
     for name, value in codes.items():
         assert defines[name] == value, f"PMD_{name}"
         checked += 1
