@@ -112,6 +112,9 @@ Case                                     Purpose
 ``abort_all_then_clean``
 ``fault_capture_latency``,               Every fault captured within 2,000 cycles (DR10)
 ``fault_capture_abort``
+``fault_capture_y_overflow``             One received sample that overflows after the exponent
+                                         shift, in the last RE of the last of eight K=16 groups of
+                                         4 RBs, captured within 2,000 cycles of its beat's handshake
 ``reset_mid_traffic``                    Reset with traffic on every port, then an access and a
                                          beat in the first cycle after reset (DR8)
 ``submit_overflow``                      Submit with four slots taken (DR9)
@@ -161,6 +164,7 @@ bursts and one descriptor read are in flight, that group reads fall inside the b
 of submitted jobs, that a status block is issued only after the write responses of its
 group's LLR bursts, and that ``rready`` and ``bready`` are high out of reset.
 
+=================================== ===============================================================
 Case                                Purpose
 =================================== ===============================================================
 ``register_map``                    ID, BUILD, ring register fields and reset values, unmapped
@@ -182,6 +186,14 @@ Case                                Purpose
                                     latency 128, no read for it from 4 cycles after the write
 ``abort_while_writing``             Running job aborted once its first group is in memory and the
                                     second group's LLR bursts have begun
+``abort_flush_channel_packet``      Running job of 4-RB groups aborted inside channel packet 0 while
+                                    the read data of its begun packets is held. Its record is
+                                    popped, a job with the same ID is submitted and the data is
+                                    then released. The case repeats with another ID
+``abort_flush_re_packet``           The same, aborted inside RE packet 0
+``abort_flush_between_groups``      The same, aborted once group 0 is read whole
+``abort_drained_read_error``        Error response on a read in flight at an abort, captured as
+                                    BUS_ERROR of the group read, which no group carries
 ``completion_after_last_response``  No record or interrupt while the last status block's response
                                     is held, an abort then is not found, and a late error
                                     response on the last LLR burst gives BUS_ERROR (DR7)
@@ -191,9 +203,16 @@ Case                                Purpose
                                     again after HALTED is cleared (DR7)
 ``fault_capture_latency``           BUS_ERROR on a read and a write, and RING_FETCH, each
                                     captured within 2,000 cycles of the error response (DR10)
+``fault_capture_y_overflow``        One received sample that overflows after the exponent shift,
+                                    in the last RE of the last of six K=16 groups of 4 RBs,
+                                    captured within 2,000 cycles of the R handshake of its beat
 ``ring_wrap_size_1``,               Ring wrap at both sizes, with placeholders filling the 256
 ``ring_wrap_size_256``              entries
 ``ring_tail_during_fetch``          RING_TAIL written while a descriptor read is in flight
+``ring_busy``                       RING_CTRL.BUSY set during a descriptor read and while a
+                                    fetched descriptor waits for a slot, and clear otherwise
+``ring_move``                       RING_HEAD cleared by a write of each base and size register,
+                                    and the ring moved with a descriptor read in flight
 ``ring_malformed_descriptor``       Misaligned and duplicate-ID descriptors in the ring
 ``submit_meets_ring``               An APB submit takes the slot that a ring fetch was started
                                     for, and the ring descriptor enters after a pop
@@ -210,7 +229,23 @@ Case                                Purpose
 checked against the Abort rules from what it wrote, because which of its groups were read
 and which left whole depends on timing: groups whose status block response came before
 the ABORT write must be whole, then at most one group closed with a prefix of its LLR lines,
-then lone ABORTED status blocks, and nothing for groups that were never read.
+then lone ABORTED status blocks, and nothing for groups that were never read. No PKT_STRAY
+may be counted after an abort in the CPE.
+
+In the ``abort_flush`` cases the memory holds back read data from a chosen line onwards.
+Every case checks that no read of the aborted job is issued after the abort and that the
+next job reads nothing until every read of the aborted job has been answered. The CPE
+ports do not show how far ingest has read a job, so these cases read the two stream
+handshakes from the bound ingest checker to check where the abort acted. If the record of
+the aborted job is not pushed within 4,000 cycles while the data is held, the case notes a
+violation, releases the data and runs to the end. On the default seed ingest has taken the
+header of every packet that the DMA had begun by the time the abort acts, so these cases
+also pass on a design that drops such packets at ingest without the flush.
+
+The specification bounds fault capture from the block accepting the input beat. In the
+CPE the block accepts a beat at its R handshake, because ``m_axi_rready`` is always high,
+so ``fault_capture_y_overflow`` measures from there, which is no later than the DMA
+passing the beat to ingest.
 
 The CPE figures below were measured by ``make test`` (``test_top_cpe``) on the default seed.
 The throughput jobs have 16 groups of 2 RBs at 8 layers and 64-QAM, and read latency 64.
@@ -224,10 +259,12 @@ Cycles per RE, K-best K=16                           ``throughput_kbest16``     
 Cycles from a read error response to its capture     ``fault_capture_latency``          2,000    4
 Cycles from a write error response to its capture    ``fault_capture_latency``          2,000    3
 Cycles from a descriptor read error to RING_FETCH    ``fault_capture_latency``          2,000    9
+Cycles from an overflowing sample's R beat, K=16     ``fault_capture_y_overflow``       2,000    121
 ==================================================== ================================== ======== ========
 
-The CPE file takes about 4 minutes on one worker once its build exists, and the build of
-``pmd_top_cpe`` takes about 7 minutes.
+The whole CPE file, build included, took 1,467 seconds on one worker of a shared machine,
+in a run in which the ``abort_flush`` cases waited 20,000 cycles for the record instead of
+the 4,000 they wait now.
 
 Abort outcomes
 ~~~~~~~~~~~~~~

@@ -24,7 +24,7 @@ RE_INTERVAL = 8
 FAULT_BOUND = 2000
 THROUGHPUT_READ_LATENCY = 64
 ABORT_REACTION = 4
-RECORD_WAIT = 20000
+RECORD_WAIT = 4000
 OVERFLOW_GROUPS = 6
 FORCE_LMMSE = fixed.DET_LMMSE
 FORCE_KBEST = fixed.DET_KBEST
@@ -543,8 +543,14 @@ async def abort_flush(env, point, reuse):
             break
         await env.cycles(16)
     held = await env.read(pk.COMPLETION_LEVEL) & 7 > 0
+    released = None
     if not held:
-        dut._log.info("%s: no record of job %d while its read data was held", point, aborted.job_id)
+        released = cycle_now()
+        env.violations.append(
+            f"{point}: no record of aborted job {aborted.job_id} within {RECORD_WAIT} cycles while its read data "
+            "was held, though its input ended at the abort"
+        )
+        dut._log.error("%s", env.violations[-1])
         env.slave.release_reads()
         await env.wait_records(1)
     counts = env.settle_abort(aborted.job_id)
@@ -555,8 +561,9 @@ async def abort_flush(env, point, reuse):
     fields = {"job_id": aborted.job_id} if reuse else {}
     following = descriptor(env, layers=6, modulation=2, group_rbs=4, group_count=2, **fields)
     await env.start_job(following)
-    released = cycle_now()
-    env.slave.release_reads()
+    if released is None:
+        released = cycle_now()
+        env.slave.release_reads()
     await env.drain()
 
     # The next job reads only once the aborted job's reads are all answered
@@ -1363,6 +1370,11 @@ async def throughput_kbest16(dut):
 # Test list and pytest entry
 
 
+RECORD_AFTER_FLUSH = (
+    "the record of an aborted job is pushed only after the DMA flush, though the Abort section "
+    "completes the job once its input has ended"
+)
+
 CASES = {
     "register_map": None,
     "random_qpsk": None,
@@ -1383,9 +1395,9 @@ CASES = {
     "descriptor_read_error": None,
     "fault_capture_latency": None,
     "fault_capture_y_overflow": None,
-    "abort_flush_channel_packet": None,
-    "abort_flush_re_packet": None,
-    "abort_flush_between_groups": None,
+    "abort_flush_channel_packet": RECORD_AFTER_FLUSH,
+    "abort_flush_re_packet": RECORD_AFTER_FLUSH,
+    "abort_flush_between_groups": RECORD_AFTER_FLUSH,
     "abort_drained_read_error": None,
     "ring_busy": None,
     "ring_move": None,

@@ -91,6 +91,7 @@ Each figure names the command that measured it. Targets are the requirements'.
 | BER gap to float64 max-log at 1e-3, 4x4, 3 modulations, 2 detectors, 3 channels | 0.3 dB | -0.07 to +0.07 dB | `make accuracy ACCURACY_ARGS="--build hs"` |
 | The same for the 8x8 model | 0.3 dB | -0.05 to +0.19 dB | `make accuracy ACCURACY_ARGS="--build cpe --no-ml"` |
 | Fault capture after the faulty input, worst case measured | 2,000 cycles | 1,219 | `make test` (`test_top_hs[fault_capture_latency]`) |
+| Fault capture of one y overflow in the last RE of a K=16 job of 4-RB groups | 2,000 cycles | 14 (handset), 121 (CPE) | `make test` (`test_top_hs[fault_capture_y_overflow]`, `test_top_cpe[fault_capture_y_overflow]`) |
 | QRD initiation interval, handset / CPE | 48 / 192 cycles | 40 / 144 | `make test` (`test_qrd`) |
 | Job queue neither loses nor duplicates a completion | proof | proved (k-induction) | `make formal` |
 | Setup slack at 425 MHz, slow corner, after synthesis | 0 ps or more | see below | `make synth` |
@@ -171,3 +172,8 @@ The test suite passes with these items open. Each has its reason.
     this case.
 13. An aborted group still passes through the QRD and R inversion before its context is
     released, about 460 cycles in the handset.
+14. `test_top_cpe[abort_flush_channel_packet]`, `[abort_flush_re_packet]` and
+    `[abort_flush_between_groups]` fail. The completion record of a CPE job aborted while
+    read data of its begun packets is outstanding is pushed only after the DMA flush ends,
+    but the Abort section completes the job once its input has ended, which is at the abort.
+    The next job is bit-exact in all three cases, with no PKT_STRAY.
