@@ -515,7 +515,9 @@ issued before the abort and zero in place of data that was never requested. The 
 reads for packets not yet begun is received and dropped. Ingest takes and drops every beat
 of both streams, without a fault, until the DMA has completed every packet it had begun
 and received every read it had issued for the job, and only then starts the next job, whose
-reads the DMA then starts. No beat of an aborted job can therefore reach a later job, even
+reads the DMA then starts. The aborted job's input ends when the flush ends, so its
+completion record, and with it the release of its slot and job ID, follows the last read
+that the DMA had issued for it. No beat of an aborted job can therefore reach a later job, even
 one that reuses its job ID. The groups of the job that hold a context are written as the
 Abort section gives, and no burst is left half sent on any channel.
 
