@@ -29,6 +29,7 @@ module pmd_core
     pmd_axis_if.sink     re,
     pmd_axis_if.source   llr,
     pmd_job_if           job,
+    pmd_flush_if.ingest  flush,
     pmd_status_if.source group_status,
     pmd_status_if.sink   retired,
     pmd_ring_if.regs     ring,
@@ -71,11 +72,6 @@ module pmd_core
   );
 
   pmd_fault_if fault_ingest (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-
-  pmd_fault_if fault_issue (
       .clk  (clk),
       .rst_n(rst_n)
   );
@@ -200,7 +196,6 @@ module pmd_core
       .ring           (ring),
       .fault_queue    (fault_queue),
       .fault_ingest   (fault_ingest),
-      .fault_issue    (fault_issue),
       .fault_qrd      (fault_qrd),
       .fault_dma      (fault_dma),
       .status         (retired)
@@ -224,6 +219,7 @@ module pmd_core
   pmd_ingest #(
       .NR     (NR),
       .NT_MAX (NT_MAX),
+      .Y_W    (Y_W),
       .MIN_RBS(MIN_RBS)
   ) u_ingest (
       .clk        (clk),
@@ -231,6 +227,7 @@ module pmd_core
       .ch         (ch),
       .re         (re),
       .job        (job),
+      .flush      (flush),
       .qrd        (qrd_in),
       .info       (info),
       .release_bus(release_bus),
@@ -251,8 +248,7 @@ module pmd_core
       .param      (param),
       .release_bus(release_bus),
       .abort_bus  (abort_bus),
-      .re         (re_issued),
-      .fault      (fault_issue)
+      .re         (re_issued)
   );
 
   // QRD, selection and R inversion

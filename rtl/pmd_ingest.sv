@@ -3,6 +3,7 @@
 module pmd_ingest #(
     parameter int unsigned NR = 4,
     parameter int unsigned NT_MAX = 4,
+    parameter int unsigned Y_W = 21,
     // Group sizes are checked by the job queue, so ingest has no use for the minimum
     /* verilator lint_off UNUSEDPARAM */
     parameter int unsigned MIN_RBS = 1
@@ -14,6 +15,7 @@ module pmd_ingest #(
     pmd_axis_if.sink       ch,
     pmd_axis_if.sink       re,
     pmd_job_if.ingest      job,
+    pmd_flush_if.ingest    flush,
     pmd_qrd_in_if.source   qrd,
     pmd_grp_info_if.source info,
     pmd_release_if.sink    release_bus,
@@ -29,7 +31,7 @@ module pmd_ingest #(
   localparam int unsigned CH_BEATS = NR * NT_MAX / 2;
   localparam int unsigned CH_BEAT_W = $clog2(CH_BEATS);
   localparam int unsigned BEAT_W = $clog2(MAX_GROUP_RES * LANES + 1);
-  localparam int unsigned FAULT_SOURCES = 6;
+  localparam int unsigned FAULT_SOURCES = 7;
 
   typedef enum logic [1:0] {
     STREAM_HEAD,
@@ -70,6 +72,8 @@ module pmd_ingest #(
   logic                            abort_cut;
   logic                            ending;
   logic                            end_done;
+  logic                            flush_seen;
+  logic                            flushing;
 
   // Current group
   logic                            group_open;
@@ -83,6 +87,7 @@ module pmd_ingest #(
   logic          [     BEAT_W-1:0] ch_expected;
   logic          [     BEAT_W-1:0] re_expected;
   logic          [       IQ_W-1:0] magnitude;
+  logic          [       IQ_W-2:0] y_magnitude;
   logic          [     NT_MAX-1:0] nonzero;
   logic          [   IN_SAT_W-1:0] sat_count;
   logic          [   IN_SAT_W-1:0] sat_next;
@@ -121,6 +126,18 @@ module pmd_ingest #(
   // Absolute value of a sample component, 32768 for -32768
   function automatic logic [IQ_W-1:0] magnitude_of(logic [IQ_W-1:0] value);
     return value[IQ_W-1] ? IQ_W'(-value) : value;
+  endfunction
+
+  // OR of the beat's components, each inverted when negative
+  // A component v overflows the RE issue's shift s when v or ~v reaches 2^(Y_W - 1 - s),
+  // so the OR over a group's REs tells whether any of its samples overflows.
+  function automatic logic [IQ_W-2:0] overflow_magnitude(logic [AXIS_W-1:0] beat);
+    logic [IQ_W-2:0] result;
+    result = '0;
+    for (int c = 0; c < AXIS_W / IQ_W; c++) begin
+      result |= beat[IQ_W*c+IQ_W-1] ? ~beat[IQ_W*c+:IQ_W-1] : beat[IQ_W*c+:IQ_W-1];
+    end
+    return result;
   endfunction
 
   // Components of a beat at -32768 or 32767
@@ -240,9 +257,9 @@ module pmd_ingest #(
         (re_payload_take && (re_head_last != re_final));
 
     ch_pop = ch_stray_drop || (decide && (ch_class == CLASS_MATCH)) || ch_payload_take ||
-        ch_drop_take;
+        ch_drop_take || flushing;
     re_pop = re_stray_drop || (decide && (re_class == CLASS_MATCH)) || re_payload_take ||
-        re_drop_take;
+        re_drop_take || flushing;
   end
 
   // A read error zeroes the group's output as a malformed packet does
@@ -258,7 +275,21 @@ module pmd_ingest #(
   assign abort_hit = job.abort_valid && job_active && !ending && job.abort_slot == job_slot &&
       !(close && job_last_group);
   assign abort_cut = abort_hit && group_open && !close;
-  assign end_done = ending && record_ready;
+
+  // Drop every beat while the DMA flushes an aborted job, and then empty the input buffers
+  // The DMA offers nothing more once its flush has ended, so the buffers only drain. The
+  // handset ties busy low, which leaves its input buffers to the stray rules.
+  assign flushing = ending && (flush.busy || flush_seen);
+  assign end_done = ending && record_ready && !flush.busy &&
+      !(flush_seen && (ch_head_valid || re_head_valid));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || end_done) begin
+      flush_seen <= 1'b0;
+    end else if (ending && flush.busy) begin
+      flush_seen <= 1'b1;
+    end
+  end
 
   // Take jobs, retiring placeholders at once
   assign job.start_ready = rst_n && !job_active;
@@ -341,6 +372,9 @@ module pmd_ingest #(
       group_open      <= 1'b0;
       group_malformed <= 1'b0;
       group_bus_error <= 1'b0;
+    end else if (flushing) begin
+      ch_state <= STREAM_HEAD;
+      re_state <= STREAM_HEAD;
     end else begin
       // A cut group drops the rest of its packets like a malformed one
       ch_state <= stream_next(
@@ -399,10 +433,11 @@ module pmd_ingest #(
   // Count payload beats and gather channel statistics
   always_ff @(posedge clk) begin
     if (decide) begin
-      ch_beat   <= '0;
-      re_beat   <= '0;
+      ch_beat <= '0;
+      re_beat <= '0;
       magnitude <= '0;
-      nonzero   <= '0;
+      y_magnitude <= '0;
+      nonzero <= '0;
       sat_count <= '0;
     end else begin
       sat_count <= sat_next;
@@ -423,6 +458,7 @@ module pmd_ingest #(
       end
       if (re_payload_take) begin
         re_beat <= re_beat + 1'b1;
+        y_magnitude <= y_magnitude | overflow_magnitude(re_head_data);
       end
     end
   end
@@ -487,7 +523,8 @@ module pmd_ingest #(
 
   pmd_normalize #(
       .NR    (NR),
-      .NT_MAX(NT_MAX)
+      .NT_MAX(NT_MAX),
+      .Y_W   (Y_W)
   ) u_normalize (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -506,11 +543,13 @@ module pmd_ingest #(
       .record_magnitude  (magnitude),
       .record_zero_layer (zero_layer),
       .record_sat_count  (sat_count),
+      .record_y_magnitude(y_magnitude),
       .ctx_free          (release_bus.ctx_free),
       .fault_room        (fault_room),
       .fault_sigma_zero  (fault_push[3]),
       .fault_zero_layer  (fault_push[4]),
       .fault_input_sat   (fault_push[5]),
+      .fault_y_overflow  (fault_push[6]),
       .qrd               (qrd),
       .info              (info)
   );

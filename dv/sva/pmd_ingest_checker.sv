@@ -47,13 +47,32 @@ module pmd_ingest_checker #(
     input logic start_valid,
     input logic start_ready,
     input logic start_withdraw,
-    input logic done_valid
+    input logic done_valid,
+    input logic done_cut,
+
+    // Abort flush
+    input logic flush_busy,
+    input logic ending,
+    input logic ch_head_valid,
+    input logic ch_pop,
+    input logic re_head_valid,
+    input logic re_pop,
+    input logic reader_fault,
+
+    // Group flag faults of the normalizer
+    input logic       group_accept,
+    input logic       allocate,
+    input logic       group_malformed,
+    input logic       flags_raised,
+    input logic       raise_flags,
+    input logic [1:0] input_sat_events
 );
 
   import pmd_pkg::*;
 
-  logic [RE_BUF_W:0] occupancy;
-  logic [RE_BUF_W:0] committed;
+  logic [          RE_BUF_W:0] occupancy;
+  logic [                 2:0] input_sat_raised;
+  logic [          RE_BUF_W:0] committed;
   logic [2*NR*NT_MAX*QR_W-1:0] qrd_h_flat;
 
   // Flatten the channel so that its history can be compared
@@ -67,6 +86,15 @@ module pmd_ingest_checker #(
   end
 
   assign occupancy = write_pointer - read_pointer;
+
+  // Count INPUT_SAT events of the group in the normalizer
+  always_ff @(posedge clk) begin
+    if (!rst_n || group_accept) begin
+      input_sat_raised <= '0;
+    end else if (input_sat_raised <= 3'd2) begin
+      input_sat_raised <= input_sat_raised + 3'(input_sat_events);
+    end
+  end
   assign committed = commit_pointer - read_pointer;
 
   default clocking @(posedge clk);
@@ -170,6 +198,36 @@ module pmd_ingest_checker #(
   assert property (start_valid && !start_ready |=> start_valid || start_withdraw)
   else $error("job start withdrawn without an abort");
 
+  // Abort flush: every buffered beat is dropped without a fault, and the job ends after it
+  a_flush_drops_channel :
+  assert property (ending && flush_busy && ch_head_valid |-> ch_pop)
+  else $error("channel beat kept during the abort flush");
+
+  a_flush_drops_re :
+  assert property (ending && flush_busy && re_head_valid |-> re_pop)
+  else $error("RE beat kept during the abort flush");
+
+  a_flush_silent :
+  assert property (ending |-> !reader_fault)
+  else $error("packet fault raised while an aborted job ends");
+
+  a_cut_after_flush :
+  assert property (done_valid && done_cut |-> !$past(flush_busy))
+  else $error("aborted job ended while the DMA was still flushing");
+
+  // Flag faults, y overflow included, are raised by the time the group takes its context
+  a_flags_before_context :
+  assert property (allocate && !group_malformed |-> flags_raised || raise_flags)
+  else $error("group took its context before its flag faults were raised");
+
+  a_input_sat_twice :
+  assert property (input_sat_raised <= 3'd2)
+  else $error("a group raised INPUT_SAT more than twice");
+
+  c_input_sat_twice :
+  cover property (input_sat_events == 2'd2);
+  c_flush :
+  cover property (ending && flush_busy && re_head_valid);
   c_ch_stall :
   cover property (ch_tvalid && !ch_tready);
   c_contexts_full :

@@ -42,6 +42,12 @@ module pmd_ingest_tb #(
     input  logic [pmd_pkg::SLOTS*pmd_pkg::JOB_ID_W-1:0] job_pending_id,
     output logic                                        job_done_valid,
     output logic [                 pmd_pkg::SLOT_W-1:0] job_done_slot,
+    output logic                                        job_done_cut,
+    input  logic                                        job_abort_valid,
+    input  logic [                 pmd_pkg::SLOT_W-1:0] job_abort_slot,
+
+    // DMA flush after an abort
+    input logic flush_busy,
 
     // QRD input
     output logic                               qrd_valid,
@@ -91,10 +97,6 @@ module pmd_ingest_tb #(
     output logic [                     3:0] ingest_fault_code,
     output logic [   pmd_pkg::JOB_ID_W-1:0] ingest_fault_job_id,
     output logic [pmd_pkg::GROUP_IDX_W-1:0] ingest_fault_group_index,
-    output logic                            issue_fault_valid,
-    output logic [                     3:0] issue_fault_code,
-    output logic [   pmd_pkg::JOB_ID_W-1:0] issue_fault_job_id,
-    output logic [pmd_pkg::GROUP_IDX_W-1:0] issue_fault_group_index,
 
     // Issued REs
     output logic                           re_valid,
@@ -120,6 +122,10 @@ module pmd_ingest_tb #(
       .rst_n(rst_n)
   );
   pmd_job_if job (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  pmd_flush_if flush (
       .clk  (clk),
       .rst_n(rst_n)
   );
@@ -155,10 +161,6 @@ module pmd_ingest_tb #(
       .clk  (clk),
       .rst_n(rst_n)
   );
-  pmd_fault_if issue_fault (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
   pmd_rebuf_if #(
       .NR(NR)
   ) rebuf (
@@ -176,6 +178,7 @@ module pmd_ingest_tb #(
   pmd_ingest #(
       .NR     (NR),
       .NT_MAX (NT_MAX),
+      .Y_W    (Y_W),
       .MIN_RBS(MIN_RBS)
   ) u_ingest (
       .clk        (clk),
@@ -183,6 +186,7 @@ module pmd_ingest_tb #(
       .ch         (ch.sink),
       .re         (re.sink),
       .job        (job.ingest),
+      .flush      (flush.ingest),
       .qrd        (qrd.source),
       .info       (info.source),
       .release_bus(release_bus.sink),
@@ -203,8 +207,7 @@ module pmd_ingest_tb #(
       .param      (param.sink),
       .release_bus(release_bus.sink),
       .abort_bus  (abort_bus.issue),
-      .re         (re_out.source),
-      .fault      (issue_fault.source)
+      .re         (re_out.source)
   );
 
   // Streams
@@ -241,16 +244,18 @@ module pmd_ingest_tb #(
     for (int s = 0; s < SLOTS; s++) begin
       job.pending_id[s] = job_pending_id[JOB_ID_W*s+:JOB_ID_W];
     end
-    job.abort_valid = 1'b0;
-    job.abort_slot  = '0;
+    job.abort_valid = job_abort_valid;
+    job.abort_slot  = job_abort_slot;
   end
 
-  // No job is aborted on this bench
+  // The RE issue sees no abort on this bench, so only groups read before one are issued
   assign abort_bus.job_aborted = '0;
   assign abort_bus.slot_busy   = '0;
   assign job_start_ready       = job.start_ready;
   assign job_done_valid        = job.done_valid;
   assign job_done_slot         = job.done_slot;
+  assign job_done_cut          = job.done_cut;
+  assign flush.busy            = flush_busy;
 
   // QRD side
   assign qrd_valid             = qrd.valid;
@@ -328,10 +333,6 @@ module pmd_ingest_tb #(
   assign ingest_fault_code        = ingest_fault.code;
   assign ingest_fault_job_id      = ingest_fault.job_id;
   assign ingest_fault_group_index = ingest_fault.group_index;
-  assign issue_fault_valid        = issue_fault.valid;
-  assign issue_fault_code         = issue_fault.code;
-  assign issue_fault_job_id       = issue_fault.job_id;
-  assign issue_fault_group_index  = issue_fault.group_index;
 
   // Issued REs
   assign re_valid                 = re_out.valid;

@@ -76,7 +76,7 @@ module pmd_job_queue_tb
       .clk  (clk),
       .rst_n(rst_n)
   );
-  pmd_fault_if u_fault[5] (
+  pmd_fault_if u_fault[4] (
       .clk  (clk),
       .rst_n(rst_n)
   );
@@ -112,7 +112,7 @@ module pmd_job_queue_tb
   assign u_status.pending          = status_pending;
 
   // Quiet units that are not part of this bench
-  for (genvar source = 1; source < 5; source++) begin : g_quiet_fault
+  for (genvar source = 1; source < 4; source++) begin : g_quiet_fault
     assign u_fault[source].valid       = 1'b0;
     assign u_fault[source].code        = FAULT_NONE;
     assign u_fault[source].job_id      = '0;
@@ -125,11 +125,13 @@ module pmd_job_queue_tb
   assign u_tables.label_mod = MOD_QPSK;
   assign u_ring.head = '0;
   assign u_ring.halt = 1'b0;
+  assign u_ring.busy = 1'b0;
   assign u_ring.submit_valid = 1'b0;
   assign u_ring.submit_image = '0;
   assign unused_outputs = ^{kbest_clk_force, u_tables.threshold, u_tables.axis_label,
                             u_tables.bit_map, u_ring.enable, u_ring.base, u_ring.size,
-                            u_ring.tail, u_ring.halted, u_ring.slot_free, u_ring.submit_accept};
+                            u_ring.tail, u_ring.halted, u_ring.slot_free, u_ring.submit_accept,
+                            u_ring.head_clear};
 
   // Observe the queue's own fault events
   assign fault_valid = u_fault[0].valid;
@@ -161,9 +163,8 @@ module pmd_job_queue_tb
       .ring           (u_ring.regs),
       .fault_queue    (u_fault[0].sink),
       .fault_ingest   (u_fault[1].sink),
-      .fault_issue    (u_fault[2].sink),
-      .fault_qrd      (u_fault[3].sink),
-      .fault_dma      (u_fault[4].sink),
+      .fault_qrd      (u_fault[2].sink),
+      .fault_dma      (u_fault[3].sink),
       .status         (u_status.sink)
   );
 
