@@ -399,6 +399,7 @@ class CpeEnv(TopEnv):
         self.model = cpe.CpeModel()
         self.received = []
         self.errors = []
+        self.violations = []
         self.next_id = 1
         self.abort_cycle = 0
         self.next_address = BUFFER_BASE
