@@ -90,7 +90,7 @@ Each figure names the command that measured it. Targets are the requirements'.
 | LLR scale of the fixed-point model against float max-log, 4x4 16-QAM | slope 1 | 1.003 (LMMSE), 0.999 (K-best) | `make test` (`test_llr_scale`) |
 | BER gap to float64 max-log at 1e-3, 4x4, 3 modulations, 2 detectors, 3 channels | 0.3 dB | -0.07 to +0.07 dB | `make accuracy ACCURACY_ARGS="--build hs"` |
 | The same for the 8x8 model | 0.3 dB | -0.05 to +0.19 dB | `make accuracy ACCURACY_ARGS="--build cpe --no-ml"` |
-| Fault capture after the faulty input, worst case measured | 2,000 cycles | 1,219 | `make test` (`test_top_hs[fault_capture_latency]`) |
+| Fault capture after the faulty input, worst case measured | 2,000 cycles | 571 | `make test` (`test_top_hs[fault_capture_latency]`) |
 | QRD initiation interval, handset / CPE | 48 / 192 cycles | 40 / 144 | `make test` (`test_qrd`) |
 | Job queue neither loses nor duplicates a completion | proof | proved (k-induction) | `make formal` |
 | Setup slack at 425 MHz, slow corner, after synthesis | 0 ps or more | see below | `make synth` |
