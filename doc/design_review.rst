@@ -2,7 +2,9 @@ Design review
 =============
 
 The architecture was reviewed before design work by reviewers who had only the
-requirements and the plan, and a second review of the plan followed. Each finding below
+requirements and the plan, and a second review of the plan followed. The CPE DMA and the
+status relay between the core and the DMA changed the architecture, so they were reviewed
+the same way from the specification and the microarchitecture notes. Each finding below
 gives the failing case, its severity, the fix in the design and the test or run that
 covers it. A finding marked "not yet covered" has its fix in the specification, and its
 test waits for the unit that it needs.
@@ -145,3 +147,100 @@ Second review
      - Every group of an aborted job that holds a context sends one ABORTED status beat
        in order and frees its context. Groups not yet read send nothing.
      - ``test_top_hs[abort_running]``, ``[abort_all_then_clean]``
+
+CPE DMA review
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - CR1
+     - A running job is aborted while the DMA has offered a header that ingest has not
+       taken. Its record is popped and the job ID is submitted again. Ingest takes the
+       stale header as AHEAD and waits for a packet that the DMA never sends, or mixes the
+       stale data into the new job.
+     - high
+     - Ingest flushes both streams after a CPE abort until the DMA has completed every
+       packet it began and received every read it issued. The aborted job's input ends
+       with the flush, so its record, slot and job ID follow the DMA's last read.
+     - ``test_top_cpe[abort_flush_channel_packet]``, ``[abort_flush_re_packet]``,
+       ``[abort_flush_between_groups]`` (each with the ID reused and with another ID);
+       ``test_ingest`` abort_flush
+   * - CR2
+     - CPE, 4-RB LMMSE group whose only overflowing received sample is in RE 47. The RE
+       issue raises INPUT_SAT at least 2,192 cycles after the sample was accepted (2,568
+       with K above 8).
+     - medium
+     - Ingest raises the overflow fault once it holds the group's exponent and all its
+       REs, with the RE issue's exact overflow condition. The RE issue raises no fault.
+     - ``test_top_cpe[fault_capture_y_overflow]`` (121 cycles), ``test_top_hs[fault_capture_y_overflow]``;
+       ``test_ingest`` overflow_fault_timing
+   * - CR3
+     - Reset with bursts in flight and an interconnect that is not reset: W beats owed on
+       an old burst and late responses are matched to new requests.
+     - medium
+     - The specification requires the interconnect and the memory to share the reset and
+       no response to a request from before the reset to arrive after it.
+     - ``test_top_cpe[reset_mid_traffic]`` (memory reset with the block)
+   * - CR4
+     - Firmware moves the ring with a descriptor read in flight. The read enters after
+       RING_TAIL was set equal to RING_HEAD, and the ring then counts 15 unwritten entries.
+     - medium
+     - RING_CTRL.BUSY shows a read in flight or a descriptor waiting for a slot, and the
+       specification gives the order of the move.
+     - ``test_top_cpe[ring_busy]``, ``[ring_move]``
+   * - CR5
+     - RING_HEAD is out of range after RING_SIZE shrinks, and two readings of the ring
+       arithmetic fetch once or about 225 times.
+     - medium
+     - A write of RING_BASE_LO, RING_BASE_HI or RING_SIZE sets RING_HEAD to zero.
+     - ``test_top_cpe[ring_move]``; ``test_regs``
+   * - CR6
+     - The write engine would hang if a group closed on its status beat's handshake,
+       because the job's last status beat is taken only after its status block is in
+       memory.
+     - medium
+     - A group closes when its status beat is offered (microarchitecture notes).
+     - ``test_dma_write`` llr_layout; ``test_top_cpe[random_*]`` (last groups whose word
+       count is not a multiple of 16)
+   * - CR7
+     - Back-to-back one-group jobs of 8 layers, 64-QAM and 2 RBs run below one RE every 8
+       cycles, because the DMA does not read ahead across jobs and holds the last status
+       beat.
+     - low
+     - None in the design. The specification states that a job needs enough groups to
+       hide one read latency and its last status block write. The throughput target is
+       measured over a full job.
+     - ``test_top_cpe[throughput_lmmse]``, ``[throughput_kbest8]``, ``[throughput_kbest16]``
+   * - CR8
+     - A ring descriptor that waits for a slot is validated either at fetch or at entry,
+       which decides DESC_DUP_ID against a job popped in between.
+     - low
+     - Ring descriptors are validated when they enter a slot, and the capture bound runs
+       from that cycle.
+     - ``test_top_cpe[ring_malformed_descriptor]``, ``[submit_meets_ring]``
+   * - CR9
+     - HALTED is cleared between a failed descriptor beat and the read's last beat, and a
+       new read could take the old read's remaining beats.
+     - low
+     - The ring halts at the failed read's last beat, and RING_CTRL.BUSY stays set until
+       HALTED shows.
+     - ``test_top_cpe[descriptor_read_error]``, ``[halted_clear_meets_fetch_error]``;
+       ``test_dma_read``
+   * - CR10
+     - A read error on data drained after an abort may or may not raise BUS_ERROR.
+     - low
+     - It raises BUS_ERROR, and no group carries it.
+     - ``test_top_cpe[abort_drained_read_error]``
+   * - CR11
+     - An OK group whose status block write fails may or may not count in
+       STAT_GROUPS_LMMSE.
+     - low
+     - The counters use the code the group is retired with, BUS_ERROR here.
+     - ``test_top_cpe[write_errors]``
