@@ -53,6 +53,8 @@ module pmd_dma_read_checker #(
   logic                    arrived_ok;
   logic                    write_ok;
   logic                    cut_ok;
+  logic                    cut_before;
+  logic                    flush_end_ok;
 
   // Check only once a reset has been seen, since flops start random in simulation
   initial reset_seen = 1'b0;
@@ -145,8 +147,15 @@ module pmd_dma_read_checker #(
   else $error("buffer reserved while the stream drains");
 
   // An abort flush ends only with the begun packet sent whole and nothing left to arrive
+  always @(posedge clk) begin
+    cut_before <= cut;
+  end
+
+  assign flush_end_ok = !(cut_before && !cut) ||
+      (!in_packet && !tvalid && occupancy == '0 && reserved == '0);
+
   a_flush_end_clean :
-  assert property ($fell(cut) |-> !in_packet && !tvalid && occupancy == '0 && reserved == '0)
+  assert property (@(posedge clk) !checking || flush_end_ok)
   else $error("abort flush ended inside a packet or with read data still due");
 
   // Cover a packet end with a read error and an abort drain
