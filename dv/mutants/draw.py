@@ -6,9 +6,11 @@ import pathlib
 import re
 import subprocess
 import sys
+import tempfile
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+REMOVED = ROOT / "dv" / "mutants" / "removed.tsv"
 COLUMNS = ["id", "file", "line", "kind", "old", "new", "test"]
 
 # Unit files and the test that covers each
@@ -115,53 +117,106 @@ def candidates(path):
 
 def shuffled(lines, seed):
     """Shuffle with shuf and a fixed random source"""
-    source = ROOT / "dv" / "mutants" / "seed.txt"
-    source.write_text((seed + "\n") * 4096)
-    result = subprocess.run(["shuf", f"--random-source={source}"], input="\n".join(lines) + "\n",
-                            capture_output=True, text=True, check=True)
-    source.unlink()
+    with tempfile.TemporaryDirectory() as directory:
+        source = pathlib.Path(directory) / "seed.txt"
+        source.write_text((seed + "\n") * 4096)
+        result = subprocess.run(["shuf", f"--random-source={source}"],
+                                input="\n".join(lines) + "\n", capture_output=True, text=True,
+                                check=True)
     return [line for line in result.stdout.splitlines() if line]
 
 
+def read_table(path):
+    """Rows of a mutant table as dictionaries"""
+    if not path.exists():
+        return []
+    lines = path.read_text().splitlines()
+    header = lines[0].split("\t")
+    return [dict(zip(header, line.split("\t"))) for line in lines[1:] if line.strip()]
+
+
+def locate(lines, row):
+    """Index of a row's line in the current text, the match nearest its drawn line number"""
+    matches = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
+    if not matches:
+        return None
+    return min(matches, key=lambda index: abs(index + 1 - int(row["line"])))
+
+
+def unit_files(patterns):
+    """RTL files named by path, glob or bare file name"""
+    files = []
+    for pattern in patterns:
+        if "/" not in pattern:
+            pattern = f"rtl/{pattern}"
+        found = sorted(ROOT.glob(pattern)) or sorted(pathlib.Path.cwd().glob(pattern))
+        if not found:
+            print(f"draw: {pattern} names no file, skipped")
+        files += [path.resolve() for path in found]
+    return list(dict.fromkeys(files))
+
+
 def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("--count", type=int, default=30)
+    parser = argparse.ArgumentParser(
+        description="Add drawn rows to the mutant table. Rows already in the table or "
+        "removed from it are never redrawn or changed.",
+        epilog="To add the DMA's rows: dv/mutants/draw.py --count 6 --files rtl/pmd_dma*.sv "
+        "--test dv/tests/unit/test_dma.py")
+    parser.add_argument("--count", type=int, required=True, help="rows to add, half control")
     parser.add_argument("--seed", default="pocono-mimo-mutants")
-    parser.add_argument("--files", nargs="*", default=sorted(UNIT_TESTS))
+    parser.add_argument("--files", nargs="+", default=sorted(UNIT_TESTS),
+                        help="RTL files to draw from, as paths, globs or names in rtl/ "
+                        "(default: every unit in UNIT_TESTS)")
+    parser.add_argument("--test", help="test file for the new rows of files not in UNIT_TESTS")
     args = parser.parse_args()
 
-    if TABLE.exists():
-        print(f"draw: {TABLE.relative_to(ROOT)} exists; rows are drawn once and only added")
-    existing = TABLE.read_text().splitlines()[1:] if TABLE.exists() else []
-    taken = {tuple(row.split("\t")[1:3]) for row in existing}
+    existing = read_table(TABLE)
+    removed = read_table(REMOVED)
+    if existing:
+        print(f"draw: {len(existing)} rows in {TABLE.relative_to(ROOT)} are kept as they are")
+
+    # Leave out every line that a kept or removed row sits on
+    taken = set()
+    for row in existing + removed:
+        path = ROOT / row["file"]
+        index = locate(path.read_text().splitlines(), row) if path.exists() else None
+        taken.add((row["file"], int(row["line"])))
+        if index is not None:
+            taken.add((row["file"], index + 1))
 
     # Pool the candidate lines by kind
     pools = {"control": [], "data": []}
-    for name in args.files:
-        path = ROOT / "rtl" / name
-        if not path.exists():
-            print(f"draw: rtl/{name} is absent, skipped")
-            continue
-        for number, kind, text in candidates(path):
-            if (f"rtl/{name}", str(number)) not in taken:
-                pools[kind].append(f"rtl/{name}\t{number}")
+    tests = {}
+    for path in unit_files(args.files):
+        name = path.relative_to(ROOT).as_posix()
+        test = UNIT_TESTS.get(path.name, args.test)
+        if test is None:
+            print(f"draw: FAIL, no test is known for {name}; name one with --test")
+            return 1
+        tests[name] = test
+        for number, kind, _ in candidates(path):
+            if (name, number) not in taken:
+                pools[kind].append(f"{name}\t{number}")
     print(f"draw: {len(pools['control'])} control and {len(pools['data'])} data lines to draw from")
 
     # Draw half of the new rows from each pool
-    rows = list(existing)
-    next_id = len(existing) + 1
+    rows = [[row[column] for column in COLUMNS] for row in existing]
+    next_id = 1 + max((int(row["id"][1:]) for row in existing + removed), default=0)
     for kind in ("control", "data"):
         want = args.count // 2 if kind == "control" else args.count - args.count // 2
-        for entry in shuffled(pools[kind], args.seed + kind)[:want]:
+        drawn = shuffled(pools[kind], args.seed + kind)[:want]
+        if len(drawn) < want:
+            print(f"draw: FAIL, only {len(drawn)} {kind} lines left for {want} rows")
+            return 1
+        for entry in drawn:
             file_name, number = entry.split("\t")
             text = (ROOT / file_name).read_text().splitlines()[int(number) - 1]
-            new = mutate(text)
-            test = UNIT_TESTS[pathlib.Path(file_name).name]
-            rows.append("\t".join([f"M{next_id:02d}", file_name, number, kind, text.strip(),
-                                   new.strip(), test]))
+            rows.append([f"M{next_id:02d}", file_name, number, kind, text.strip(),
+                         mutate(text).strip(), tests[file_name]])
+            print(f"draw: M{next_id:02d} {file_name}:{number} {kind}")
             next_id += 1
 
-    TABLE.write_text("\t".join(COLUMNS) + "\n" + "\n".join(rows) + "\n")
+    TABLE.write_text("\n".join("\t".join(row) for row in [COLUMNS] + rows) + "\n")
     print(f"draw: {len(rows)} rows in {TABLE.relative_to(ROOT)}")
     return 0
 
