@@ -229,13 +229,16 @@ formal:
 	fi
 	echo "formal: PASS, $${#proofs[@]} proof files"
 
+# MUTANTS_ARGS passes options to the runner, e.g. "--jobs 4" or "--only M01 M07"
+MUTANTS_ARGS ?=
+
 mutants:
 	@$(shell_helpers)
 	if [[ ! -f dv/mutants/run.py ]]; then
 	  echo "mutants: FAIL, dv/mutants/run.py is missing"
 	  exit 1
 	fi
-	run $(PYTHON) dv/mutants/run.py
+	run $(PYTHON) dv/mutants/run.py $(MUTANTS_ARGS)
 
 # ACCURACY_ARGS selects a subset, e.g. "--build hs"
 ACCURACY_ARGS ?=

@@ -5,148 +5,323 @@ import argparse
 import concurrent.futures
 import os
 import pathlib
+import re
 import shutil
+import signal
 import subprocess
 import sys
+import threading
+import time
+
+from draw import locate, read_table
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WAIVERS = ROOT / "dv" / "mutants" / "waivers.tsv"
 PROOFS = ROOT / "dv" / "mutants" / "equivalence"
+CONTROLS = PROOFS / "controls.tsv"
 WORK = ROOT / "build" / "mutants"
+ROWS_REQUIRED = 30
 MAX_WAIVERS = 2
-PROOF_SECONDS = 1200
-TEST_SECONDS = 1800
+MAX_JOBS = 6
+TEST_SECONDS = 900
+PROOF_SECONDS = 600
+PROOF_JOBS = 2
+
+# Lines of a pytest log that show a simulation ran and a check failed
+KILL_MARKS = ("cocotb tests failed", "stopped:", "stopped early", "DID NOT RAISE")
+
+# Flip-flops and memories of an RTLIL partition, and the names in a signal
+STATE_CELL = re.compile(r"^  cell \$(\w*dff\w*|ff|\w*latch\w*|mem\w*) ")
+SIGNAL_NAME = re.compile(r"(\\\S+|\$\S+)")
+
+print_lock = threading.Lock()
 
 
-def read_rows():
-    lines = TABLE.read_text().splitlines()
-    header = lines[0].split("\t")
-    return [dict(zip(header, line.split("\t"))) for line in lines[1:] if line.strip()]
+def say(text):
+    with print_lock:
+        print(text, flush=True)
+
+
+def apply(tree, row, old, new):
+    """Replace the row's line in a copy; None when the line is gone"""
+    path = tree / row["file"]
+    lines = path.read_text().splitlines(keepends=True)
+    index = locate(lines, dict(row, old=old))
+    if index is None:
+        return None
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + new + "\n"
+    path.write_text("".join(lines))
+    return index + 1
+
+
+def copy_tree(name):
+    tree = WORK / name
+    shutil.rmtree(tree, ignore_errors=True)
+    shutil.copytree(ROOT, tree, ignore=shutil.ignore_patterns("build", ".git", "__pycache__",
+                                                              ".pytest_cache"))
+    return tree
+
+
+def descendants(pid):
+    """Process IDs below pid, from the parent links in /proc"""
+    children = {}
+    for stat in pathlib.Path("/proc").glob("[0-9]*/stat"):
+        try:
+            fields = stat.read_text().rsplit(")", 1)[1].split()
+        except OSError:
+            continue
+        children.setdefault(int(fields[1]), []).append(int(stat.parent.name))
+    found, pending = [], [pid]
+    while pending:
+        for child in children.get(pending.pop(), []):
+            found.append(child)
+            pending.append(child)
+    return found
+
+
+def run_limited(command, cwd, seconds, log):
+    """Run a command; None when the wall-clock limit stopped it"""
+    with open(log, "w") as output:
+        process = subprocess.Popen(command, cwd=cwd, stdout=output, stderr=subprocess.STDOUT,
+                                   env=test_environment())
+        try:
+            process.wait(timeout=seconds)
+        except subprocess.TimeoutExpired:
+            # Stop the whole tree, because eqy and cocotb start their own process groups
+            for pid in [process.pid] + descendants(process.pid):
+                try:
+                    os.kill(pid, signal.SIGKILL)
+                except ProcessLookupError:
+                    pass
+            process.wait()
+            output.write(f"\nrun.py: stopped after the {seconds} s limit\n")
+            return None
+    return process.returncode
+
+
+def test_environment():
+    env = dict(os.environ)
+    env.pop("PMD_COVERAGE", None)
+    env.pop("PYTEST_ADDOPTS", None)
+    return env
+
+
+def collect(test_file):
+    """Node IDs of a test file, handset functional tests first
+
+    A mutant is killed as soon as one test fails, so the handset build runs
+    first. The CPE build and the checker probes run only for a survivor
+    without an equivalence proof.
+    """
+    result = subprocess.run([sys.executable, "-m", "pytest", "--collect-only", "-q", "-o", "addopts=",
+                             "-p", "no:cacheprovider", test_file], cwd=ROOT, capture_output=True,
+                            text=True, env=test_environment())
+    nodes = [line.strip() for line in result.stdout.splitlines() if "::" in line]
+    if result.returncode != 0 or not nodes:
+        raise RuntimeError(f"cannot collect {test_file}:\n{result.stdout}{result.stderr}")
+    first, rest = [], []
+    for node in nodes:
+        name, _, parameters = node.partition("[")
+        later = "checker" in name.split("::")[-1] or re.search(r"\bcpe\b", parameters)
+        (rest if later else first).append(node)
+    return first, rest
+
+
+def run_tests(tree, row, nodes, stage):
+    """Run test nodes on the mutated copy; killed, passed, no build or timed out"""
+    log = WORK / f"{row['id']}-{stage.split()[0].lower()}.log"
+    command = [sys.executable, "-m", "pytest", "-x", "-q", "-o", "addopts=", "-p", "no:cacheprovider",
+               *nodes]
+    code = run_limited(command, tree, TEST_SECONDS, log)
+    if code is None:
+        return "timed out", f"{stage} tests"
+    if code == 0:
+        return "passed", f"{stage} tests"
+
+    # A failing cocotb test, an assertion, the cycle watchdog or a silent checker kills
+    text = log.read_text(errors="replace")
+    failed = re.search(r"^FAILED \S+::(\S+)", text, re.MULTILINE)
+    name = failed.group(1) if failed else "no test named"
+    return ("killed" if any(mark in text for mark in KILL_MARKS) else "no build"), name
+
+
+def stateful_partitions(proof):
+    """Partitions whose flip-flops hold state that is not a partition output"""
+    found = []
+    for path in sorted((proof / "partitions").glob("*.il")):
+        for module in path.read_text().split("\nmodule ")[1:]:
+            lines = module.splitlines()
+            outputs = set()
+            for line in lines:
+                if line.startswith("  wire ") and " output " in line:
+                    outputs.add(line.split()[-1])
+            shown = set()
+            for line in lines:
+                if line.startswith("  connect "):
+                    names = SIGNAL_NAME.findall(line)
+                    if names and names[0] in outputs:
+                        shown.update(names[1:])
+            state = []
+            in_cell = False
+            for line in lines:
+                if STATE_CELL.match(line):
+                    in_cell = True
+                elif in_cell and line.startswith("    connect \\Q "):
+                    state += SIGNAL_NAME.findall(line[len("    connect \\Q "):])
+                elif line.startswith("  end"):
+                    in_cell = False
+            if any(name not in shown for name in state):
+                found.append(path.stem)
+                break
+    return found
+
+
+def prove(row, tree, name):
+    """Run the row's eqy proof between the tree and a changed copy; PASS, FAIL or a reason"""
+    work = WORK / f"{name}-eqy"
+    shutil.rmtree(work, ignore_errors=True)
+    work.mkdir(parents=True)
+    (work / "gold").symlink_to(ROOT)
+    (work / "gate").symlink_to(tree)
+    script = PROOFS / f"{row['id']}.eqy"
+    code = run_limited(["eqy", "-f", "-j", str(PROOF_JOBS), "-d", "proof", str(script)], work,
+                       PROOF_SECONDS, WORK / f"{name}-eqy.log")
+    if code is None:
+        return "timed out"
+    if code != 0 or not (work / "proof" / "PASS").exists():
+        return "FAIL"
+
+    # The sat strategy misses counterexamples that need register state, so a
+    # partition with state must have been proved by sby
+    for partition in stateful_partitions(work / "proof"):
+        strategies = sorted(path.name for path in (work / "proof" / "strategies" / partition).iterdir())
+        if strategies != ["sby"]:
+            return f"partition {partition} holds state but ran {', '.join(strategies)}"
+    return "PASS"
+
+
+def prove_with_control(row, tree, controls):
+    """Prove the mutant equivalent, and check that the same proof fails on its control"""
+    if row["id"] not in controls:
+        return "unproved", f"no control in {CONTROLS.relative_to(ROOT)}"
+    result = prove(row, tree, row["id"])
+    if result != "PASS":
+        return "unproved" if result != "timed out" else "timed out", f"proof {result}"
+
+    control = copy_tree(f"{row['id']}-control")
+    old, new = controls[row["id"]]
+    if apply(control, row, old, new) is None:
+        return "unproved", "the control's line is gone"
+    result = prove(row, control, f"{row['id']}-control")
+    shutil.rmtree(control, ignore_errors=True)
+    if result == "timed out":
+        return "timed out", "control proof timed out"
+    if result == "PASS":
+        return "unproved", "the proof also passes its non-equivalent control"
+    return "proved", "proof PASS, control FAIL"
+
+
+def run_row(row, plans, controls):
+    """Apply one mutant to a copy, run its tests, then its proof if it survives"""
+    start = time.monotonic()
+    try:
+        outcome, detail = judge_row(row, plans, controls)
+    except Exception as error:
+        outcome, detail = "error", f"{type(error).__name__}: {error}"
+    return row, outcome, detail, time.monotonic() - start
+
+
+def judge_row(row, plans, controls):
+    tree = copy_tree(row["id"])
+    if apply(tree, row, row["old"], row["new"]) is None:
+        return "gone", "line not found"
+    first, rest = plans[row["test"]]
+    has_proof = (PROOFS / f"{row['id']}.eqy").exists()
+
+    outcome, detail = run_tests(tree, row, first, "handset")
+    if outcome == "passed" and rest and not has_proof:
+        outcome, detail = run_tests(tree, row, rest, "CPE and probe")
+    if outcome == "passed" and has_proof:
+        outcome, detail = prove_with_control(row, tree, controls)
+    elif outcome == "passed":
+        outcome = "survived"
+    shutil.rmtree(tree, ignore_errors=True)
+    return outcome, detail
 
 
 def read_waivers():
     if not WAIVERS.exists():
         return {}
-    waivers = {}
-    for line in WAIVERS.read_text().splitlines()[1:]:
-        if line.strip():
-            mutant, reason = line.split("\t", 1)
-            waivers[mutant] = reason
-    return waivers
+    return {row["id"]: row["reason"] for row in read_table(WAIVERS)}
 
 
-def apply(tree, row):
-    """Replace the drawn line in a copy; None when the line is gone"""
-    path = tree / row["file"]
-    lines = path.read_text().splitlines(keepends=True)
-    matches = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
-    if not matches:
-        return None
-    index = min(matches, key=lambda found: abs(found + 1 - int(row["line"])))
-    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
-    lines[index] = indent + row["new"] + "\n"
-    path.write_text("".join(lines))
-    return index + 1
-
-
-def prove(row, tree):
-    """Run the mutant's equivalence proof, if it has one, between the tree and its copy"""
-    script = PROOFS / f"{row['id']}.eqy"
-    if not script.exists():
-        return False
-    work = WORK / f"{row['id']}-eqy"
-    shutil.rmtree(work, ignore_errors=True)
-    work.mkdir()
-    (work / "gold").symlink_to(ROOT)
-    (work / "gate").symlink_to(tree)
-    print(f"mutants: {row['id']} survived its test, running {script.relative_to(ROOT)}", flush=True)
-
-    # An unfinished or failed proof leaves the mutant a survivor
-    try:
-        result = subprocess.run(["eqy", "-f", "-d", "proof", str(script)], cwd=work,
-                                capture_output=True, text=True, timeout=PROOF_SECONDS)
-    except (OSError, subprocess.TimeoutExpired) as error:
-        (WORK / f"{row['id']}-eqy.log").write_text(f"{error}\n")
-        return False
-    (WORK / f"{row['id']}-eqy.log").write_text(result.stdout + result.stderr)
-    return result.returncode == 0 and (work / "proof" / "PASS").exists()
-
-
-def run_one(row):
-    """Apply one mutant to a copy and run its test"""
-    tree = WORK / row["id"]
-    shutil.rmtree(tree, ignore_errors=True)
-    shutil.copytree(ROOT, tree, ignore=shutil.ignore_patterns("build", ".git", "__pycache__",
-                                                              ".pytest_cache"))
-    line = apply(tree, row)
-    if line is None:
-        return row, "gone", ""
-    env = dict(os.environ)
-    env.pop("PMD_COVERAGE", None)
-    try:
-        result = subprocess.run([sys.executable, "-m", "pytest", "-x", "-q", "-p", "no:cacheprovider",
-                                 row["test"]], cwd=tree, env=env, capture_output=True, text=True,
-                                timeout=TEST_SECONDS)
-    except subprocess.TimeoutExpired as error:
-        (WORK / f"{row['id']}.log").write_text(f"{error}\n")
-        shutil.rmtree(tree, ignore_errors=True)
-        return row, "timed out", ""
-    log = result.stdout + result.stderr
-    (WORK / f"{row['id']}.log").write_text(log)
-    # A failing cocotb test, an assertion or the cycle watchdog kills; a build error does not
-    ran = "cocotb tests failed" in log or "stopped:" in log or "stopped early" in log
-    if result.returncode == 0:
-        outcome = "equivalent" if prove(row, tree) else "survived"
-    elif ran:
-        outcome = "killed"
-    else:
-        outcome = "no build"
-    shutil.rmtree(tree, ignore_errors=True)
-    return row, outcome, log
+def read_controls():
+    return {row["id"]: (row["old"], row["new"]) for row in read_table(CONTROLS)}
 
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
-    parser.add_argument("--only", nargs="*", help="mutant IDs to run")
+    parser.add_argument("--jobs", type=int, default=min(MAX_JOBS, os.cpu_count() or 1),
+                        help=f"mutants run side by side (default: the CPU count, at most {MAX_JOBS})")
+    parser.add_argument("--only", nargs="+", help="mutant IDs to run")
     args = parser.parse_args()
 
     if not TABLE.exists():
         print("mutants: FAIL, no mutant table")
         return 1
-    rows = read_rows()
+    rows = read_table(TABLE)
+    waivers = read_waivers()
+    failed = []
+    if len(waivers) > MAX_WAIVERS:
+        failed.append(f"{len(waivers)} waivers, at most {MAX_WAIVERS} allowed")
+    if len(rows) < ROWS_REQUIRED:
+        failed.append(f"{len(rows)} rows, {ROWS_REQUIRED} required")
     if args.only:
         rows = [row for row in rows if row["id"] in args.only]
-    waivers = read_waivers()
-    if len(waivers) > MAX_WAIVERS:
-        print(f"mutants: FAIL, {len(waivers)} waivers, at most {MAX_WAIVERS} allowed")
-        return 1
+    controls = read_controls()
+
+    # Collect each test file once, on the unchanged tree
+    plans = {}
+    for test_file in sorted({row["test"] for row in rows}):
+        plans[test_file] = collect(test_file)
 
     # Run the mutants side by side
     WORK.mkdir(parents=True, exist_ok=True)
-    print(f"mutants: {len(rows)} mutants, {args.jobs} at a time")
+    say(f"mutants: {len(rows)} mutants, {args.jobs} at a time, {TEST_SECONDS} s test limit, "
+        f"{PROOF_SECONDS} s proof limit")
+    say(f"{'id':<4} {'file':<28} {'kind':<8} {'outcome':<10} {'time':>6}  detail")
+    started = time.monotonic()
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, outcome, _ in pool.map(run_one, rows):
-            print(f"mutants: {row['id']} {row['file']}:{row['line']} {row['kind']} {outcome}",
-                  flush=True)
-            results.append((row, outcome))
+        futures = [pool.submit(run_row, row, plans, controls) for row in rows]
+        for future in concurrent.futures.as_completed(futures):
+            row, outcome, detail, seconds = future.result()
+            results.append((row, outcome, detail))
+            say(f"{row['id']:<4} {row['file'][4:] + ':' + row['line']:<28} {row['kind']:<8} "
+                f"{outcome:<10} {seconds:5.0f}s  {detail}")
 
-    # Judge the survivors
-    failed = []
-    for row, outcome in results:
-        if outcome in ("survived", "timed out") and row["id"] in waivers:
-            print(f"mutants: {row['id']} {outcome}, waived: {waivers[row['id']]}")
-        elif outcome in ("survived", "timed out"):
-            failed.append(row["id"])
-    counts = {name: sum(1 for _, outcome in results if outcome == name)
-              for name in ("killed", "equivalent", "survived", "timed out", "no build", "gone")}
-    print("mutants: " + ", ".join(f"{count} {name}" for name, count in counts.items()))
+    # Judge the outcomes
+    for row, outcome, detail in sorted(results, key=lambda result: result[0]["id"]):
+        waived = row["id"] in waivers
+        if outcome in ("killed", "proved"):
+            if waived:
+                failed.append(f"{row['id']} is {outcome} but still waived")
+        elif outcome in ("survived", "unproved") and waived:
+            say(f"mutants: {row['id']} {outcome}, waived: {waivers[row['id']]}")
+        else:
+            failed.append(f"{row['id']} {outcome} ({detail})")
+    counts = {}
+    for _, outcome, _ in results:
+        counts[outcome] = counts.get(outcome, 0) + 1
+    say("mutants: " + ", ".join(f"{count} {name}" for name, count in sorted(counts.items()))
+        + f", {time.monotonic() - started:.0f} s")
     if failed:
-        print(f"mutants: FAIL, survivors without a waiver: {' '.join(failed)}")
+        for reason in failed:
+            say(f"mutants: FAIL, {reason}")
         return 1
-    print("mutants: PASS")
+    say("mutants: PASS" + (f", {len(rows)} rows run" if args.only else ""))
     return 0
 
 
