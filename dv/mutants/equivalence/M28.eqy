@@ -1,19 +1,28 @@
-# M28 is equivalent: the extra pass of pmd_lmmse_llr's scale loop writes past s8_product and is dropped
+# M28 equivalence proof
+#
+# The extra pass of pmd_lmmse_llr's scale loop writes s8_product at bit index
+# AXIS_BITS_MAX, past the end of the array, and an out-of-range write changes
+# nothing. The proof runs at NR = 2 and NT_MAX = 2. AXIS_BITS_MAX comes from the
+# package, so the loop and the array it misses are the same at every array size.
 
 [gold]
-read_slang --allow-hierarchical-const --dir-prefix gold/ -f gold/rtl/pmd_hs.f gold/dv/tests/unit/pmd_lmmse_llr_tb.sv --top pmd_lmmse_llr_tb
+read_slang --allow-hierarchical-const -G NR=2 -G NT_MAX=2 --dir-prefix gold/ -f gold/rtl/pmd_hs.f gold/dv/tests/unit/pmd_lmmse_llr_tb.sv --top pmd_lmmse_llr_tb
 
 [gate]
-read_slang --allow-hierarchical-const --dir-prefix gate/ -f gate/rtl/pmd_hs.f gate/dv/tests/unit/pmd_lmmse_llr_tb.sv --top pmd_lmmse_llr_tb
+read_slang --allow-hierarchical-const -G NR=2 -G NT_MAX=2 --dir-prefix gate/ -f gate/rtl/pmd_hs.f gate/dv/tests/unit/pmd_lmmse_llr_tb.sv --top pmd_lmmse_llr_tb
 
 [script]
-prep -top pmd_lmmse_llr_tb
+prep -flatten -top pmd_lmmse_llr_tb
 memory_map
+opt_expr
 opt_clean
-
-# Name only ports and registers, to keep the partitions few
 rename -hide w:* i:* %d o:* %d t:*dff* %co:+[Q] w:* %i %d
 
-# Use sby, because the sat strategy passed a known non-equivalent sequential partition
+# Prove each net, and each array, in one partition
+[collect *]
+group /(.*)/ \1
+group /(.*?)(\[\d+\])+/ /\1(\[\d+\])+/
+
 [strategy sby]
 use sby
+engine abc pdr
