@@ -35,6 +35,10 @@ module pmd_dma_read_props
       .clk  (clk),
       .rst_n(rst_n)
   );
+  pmd_flush_if u_flush (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
   pmd_axis_if #(
       .DATA_W(AXIS_W),
       .USER_W(1)
@@ -87,6 +91,7 @@ module pmd_dma_read_props
       .r    (u_r.sink),
       .ch   (u_ch.source),
       .re   (u_re.source),
+      .flush(u_flush.dma),
       .fault(u_fault.source)
   );
 
