@@ -161,7 +161,7 @@ coverage:
 	mkdir -p $(BUILD_DIR)/coverage
 	status=0
 	export PMD_COVERAGE=1
-	run $(PYTHON) -m pytest -n $(TEST_JOBS) --dist loadfile || status=$$?
+	run $(MAKE) --no-print-directory test || status=$$?
 	shopt -s nullglob
 	data=($(BUILD_DIR)/sim/*/coverage.dat)
 	if (( $${#data[@]} == 0 )); then
