@@ -67,6 +67,10 @@ Test                    Stimulus and checks
                         4 KB splits, held responses, SLVERR on LLR bursts and status blocks,
                         aborted groups, throttled channels, reset in mid-burst, an access in
                         the first cycle after reset, sustained rate
+``test_ram``            Random reads and writes of both wrappers against a dictionary, read
+                        during write, for flop shapes and macro shapes tiled in depth and
+                        width, with the tile grid checked against an independent choice of
+                        macro, and checker probes
 ======================= ====================================================================
 
 Top-level tests
