@@ -25,6 +25,7 @@ rtl/pmd_dma_stream_if.sv
 rtl/pmd_dma_group_if.sv
 rtl/pmd_dma_burst_if.sv
 rtl/pmd_dma_buffer_if.sv
+rtl/pmd_ram_1r1w_tile.sv
 rtl/pmd_ram_1r1w.sv
 rtl/pmd_clock_gate.sv
 rtl/pmd_recip.sv
