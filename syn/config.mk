@@ -16,6 +16,9 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=
 
+# Keep the units as modules, so synth_stat.txt gives each unit's cells and area
+export SYNTH_HIERARCHICAL ?= 1
+
 # Memory macros that pmd_ram_sp and pmd_ram_1r1w can choose
 PMD_MACROS = \
 	fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_64x256 fakeram7_128x64 \
