@@ -28,7 +28,7 @@ module pmd_core
     pmd_axis_if.sink     ch,
     pmd_axis_if.sink     re,
     pmd_axis_if.source   llr,
-    pmd_job_if           job,
+    pmd_job_if.core      job,
     pmd_status_if.source group_status,
     pmd_status_if.sink   retired,
     pmd_ring_if.regs     ring,
@@ -175,6 +175,28 @@ module pmd_core
       .rst_n(rst_n)
   );
 
+  // Job handover inside the core
+  // The port is a copy of this bus because a module kept in synthesis takes only modport
+  // interface ports, and the job queue and ingest each drive part of it.
+  pmd_job_if job_bus (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  assign job.start_valid    = job_bus.start_valid;
+  assign job.start_ready    = job_bus.start_ready;
+  assign job.desc           = job_bus.desc;
+  assign job.slot           = job_bus.slot;
+  assign job.placeholder    = job_bus.placeholder;
+  assign job.start_withdraw = job_bus.start_withdraw;
+  assign job.pending_valid  = job_bus.pending_valid;
+  assign job.pending_id     = job_bus.pending_id;
+  assign job.abort_valid    = job_bus.abort_valid;
+  assign job.abort_slot     = job_bus.abort_slot;
+  assign job.done_valid     = job_bus.done_valid;
+  assign job.done_slot      = job_bus.done_slot;
+  assign job.done_cut       = job_bus.done_cut;
+
   // Registers and job queue
   pmd_regs #(
       .NR    (NR),
@@ -214,7 +236,7 @@ module pmd_core
       .clk      (clk),
       .rst_n    (rst_n),
       .ctrl     (ctrl),
-      .job      (job),
+      .job      (job_bus),
       .abort_bus(abort_bus),
       .status   (retired),
       .fault    (fault_queue)
@@ -230,7 +252,7 @@ module pmd_core
       .rst_n      (rst_n),
       .ch         (ch),
       .re         (re),
-      .job        (job),
+      .job        (job_bus),
       .qrd        (qrd_in),
       .info       (info),
       .release_bus(release_bus),

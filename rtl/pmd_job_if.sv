@@ -65,6 +65,22 @@ interface pmd_job_if (
       output done_cut
   );
 
+  modport core(
+      output start_valid,
+      output start_ready,
+      output desc,
+      output slot,
+      output placeholder,
+      output start_withdraw,
+      output pending_valid,
+      output pending_id,
+      output abort_valid,
+      output abort_slot,
+      output done_valid,
+      output done_slot,
+      output done_cut
+  );
+
   modport monitor(
       input start_valid,
       input start_ready,
