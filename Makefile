@@ -288,7 +288,8 @@ synth:
 	  RUN_SCRIPT=$(abspath syn/report_timing.tcl) RUN_LOG_NAME_STEM=pmd_synth_timing \
 	  PMD_STAGE_DB=1_synth.odb PMD_STAGE_SDC=1_synth.sdc \
 	  | tee $(BUILD_DIR)/syn/$(SYNTH_NAME)/synth_timing.txt | grep '^pmd_timing:'
-	grep -A 1 'Chip area' $(FLOW_REPORTS)/synth_stat.txt
+	run $(PYTHON) syn/unit_area.py $(FLOW_REPORTS)/synth_stat.txt $(SYNTH_TOP) \
+	  | tee $(BUILD_DIR)/syn/$(SYNTH_NAME)/unit_area.txt
 
 # Route, then check DRC, routing and slack at both corners
 pnr:
