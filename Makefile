@@ -44,7 +44,7 @@ FLOW_MAKE = $(MAKE) --no-print-directory -C $(FLOW_HOME) \
 	WORK_HOME=$(abspath $(BUILD_DIR)/syn/$(SYNTH_NAME))
 FLOW_REPORTS = $(BUILD_DIR)/syn/$(SYNTH_NAME)/reports/asap7/$(SYNTH_TOP)/base
 
-.PHONY: all lint elab test coverage formal mutants accuracy synth pnr format format-check
+.PHONY: all lint elab test coverage formal mutants accuracy synth unit-bits pnr format format-check
 
 all: lint elab test
 
@@ -290,6 +290,19 @@ synth:
 	  | tee $(BUILD_DIR)/syn/$(SYNTH_NAME)/synth_timing.txt | grep '^pmd_timing:'
 	run $(PYTHON) syn/unit_area.py $(FLOW_REPORTS)/synth_stat.txt $(SYNTH_TOP) \
 	  | tee $(BUILD_DIR)/syn/$(SYNTH_NAME)/unit_area.txt
+
+# Flop, array, adder and multiplier bits per unit from the flow's elaborated
+# netlist, in minutes where a full synthesis takes hours
+unit-bits:
+	@$(shell_helpers)
+	$(check_flow)
+	$(synth_sources)
+	work=$(abspath $(BUILD_DIR)/syn/$(SYNTH_NAME)_bits)
+	run $(FLOW_MAKE) WORK_HOME=$$work VERILOG_FILES="$$sources" \
+	  $$work/results/asap7/$(SYNTH_TOP)/base/1_1_yosys_canonicalize.rtlil
+	run yosys -q -p "read_rtlil $$work/results/asap7/$(SYNTH_TOP)/base/1_1_yosys_canonicalize.rtlil; \
+	  proc; opt_clean; write_json $$work/units.json"
+	run $(PYTHON) syn/unit_area.py $$work/units.json $(SYNTH_TOP) | tee $$work/unit_bits.txt
 
 # Route, then check DRC, routing and slack at both corners
 pnr:

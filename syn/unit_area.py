@@ -1,7 +1,8 @@
 #!/usr/bin/env python3
-"""Cells, area and macros per unit from a hierarchical Yosys stat report."""
+"""Per-unit cost from a hierarchical Yosys netlist."""
 
 import argparse
+import json
 import re
 import sys
 from collections import Counter
@@ -12,18 +13,25 @@ CELL_TYPE_LINE = re.compile(r"^\s*(\d+)\s+(\S+)\s{3}(\S+)$")
 SUBMODULES_LINE = re.compile(r"^\s*(\d+)\s+(\S+)\s+submodules$")
 AREA_LINE = re.compile(r"^\s*Chip area for (?:top )?module '\\?(.+)': ([0-9.]+)$")
 MACRO_PREFIX = "fake"
+FLOP_TYPES = {"$dff", "$dffe", "$sdff", "$sdffe", "$sdffce", "$adff", "$adffe", "$aldff", "$dffsr"}
+ADDER_TYPES = {"$add", "$sub", "$alu"}
+
+STAT_COLUMNS = [("cells", "Cells", "{:,}"), ("area", "Area (um^2)", "{:,.0f}"),
+                ("macros", "Macros", "{:,}")]
+RTL_COLUMNS = [("flop_bits", "Flop bits", "{:,}"), ("array_bits", "Array bits", "{:,}"),
+               ("adder_bits", "Adder bits", "{:,}"), ("multipliers", "Multipliers", "{:,}"),
+               ("macros", "Macros", "{:,}")]
 
 
 class Module:
     def __init__(self, name):
         self.name = name
-        self.cells = None
-        self.area = None
-        self.macros = 0
+        self.own = Counter()
+        self.has_area = False
         self.children = Counter()
 
 
-def parse(path):
+def read_stat(path):
     modules = {}
     current = None
     section = None
@@ -33,35 +41,70 @@ def parse(path):
             header = MODULE_HEADER.match(line)
             if header:
                 name = header.group(1).lstrip("\\")
-                if name == "design hierarchy":
-                    current = None
-                else:
-                    current = modules.setdefault(name, Module(name))
+                current = None if name == "design hierarchy" else modules.setdefault(
+                    name, Module(name))
                 section = None
                 continue
             if current is None:
                 continue
             match = CELLS_LINE.match(line)
             if match:
-                current.cells = int(match.group(1))
+                current.own["cells"] = int(match.group(1))
                 section = "cells"
                 continue
-            match = SUBMODULES_LINE.match(line)
-            if match:
+            if SUBMODULES_LINE.match(line):
                 section = "submodules"
                 continue
             match = CELL_TYPE_LINE.match(line)
             if match and section is not None:
                 count, kind = int(match.group(1)), match.group(3).lstrip("\\")
                 if section == "cells" and kind.startswith(MACRO_PREFIX):
-                    current.macros += count
+                    current.own["macros"] += count
                 elif section == "submodules":
                     current.children[kind] += count
                 continue
             match = AREA_LINE.match(line)
             if match and match.group(1) == current.name:
-                current.area = float(match.group(2))
+                current.own["area"] = float(match.group(2))
+                current.has_area = True
                 section = None
+    for module in modules.values():
+        if not module.has_area:
+            sys.exit(f"unit_area: FAIL, no chip area line for module {module.name}")
+    return modules
+
+
+def number(value):
+    return int(value, 2) if isinstance(value, str) else value
+
+
+def read_json(path):
+    modules = {}
+    with open(path) as netlist:
+        design = json.load(netlist)["modules"]
+    for name, body in design.items():
+        if body.get("attributes", {}).get("blackbox"):
+            continue
+        module = modules.setdefault(name, Module(name))
+        for cell in body.get("cells", {}).values():
+            kind = cell["type"]
+            parameters = cell.get("parameters", {})
+            if kind in FLOP_TYPES:
+                module.own["flop_bits"] += number(parameters["WIDTH"])
+            elif kind in ADDER_TYPES:
+                module.own["adder_bits"] += number(parameters["Y_WIDTH"])
+            elif kind == "$mul":
+                module.own["multipliers"] += 1
+            elif kind.startswith(MACRO_PREFIX):
+                module.own["macros"] += 1
+            elif kind.startswith("$mem") and "SIZE" in parameters:
+                module.own["array_bits"] += number(parameters["WIDTH"]) * number(
+                    parameters["SIZE"])
+            elif not kind.startswith("$") and kind in design and not design[kind].get(
+                    "attributes", {}).get("blackbox"):
+                module.children[kind] += 1
+        for memory in body.get("memories", {}).values():
+            module.own["array_bits"] += number(memory["width"]) * number(memory["size"])
     return modules
 
 
@@ -69,20 +112,14 @@ def totals(modules, name, memo):
     if name in memo:
         return memo[name]
     module = modules[name]
-    if module.area is None:
-        sys.exit(f"unit_area: FAIL, no chip area line for module {name}")
-    cells = module.cells or 0
-    area = module.area
-    macros = module.macros
+    total = Counter(module.own)
     for child, count in module.children.items():
         if child not in modules:
             sys.exit(f"unit_area: FAIL, submodule {child} of {name} has no section")
-        child_cells, child_area, child_macros = totals(modules, child, memo)
-        cells += count * child_cells
-        area += count * child_area
-        macros += count * child_macros
-    memo[name] = (cells, area, macros)
-    return memo[name]
+        for key, value in totals(modules, child, memo).items():
+            total[key] += count * value
+    memo[name] = total
+    return total
 
 
 def unit_name(module):
@@ -91,44 +128,49 @@ def unit_name(module):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("stat", help="synth_stat.txt of a run with SYNTH_HIERARCHICAL=1")
+    parser.add_argument("netlist", help="synth_stat.txt of a hierarchical run, or a Yosys JSON")
     parser.add_argument("top", help="top module")
     parser.add_argument("--depth", type=int, default=2, help="levels of units to list")
     args = parser.parse_args()
 
-    print(f"unit_area: reading {args.stat}")
-    modules = parse(args.stat)
+    print(f"unit_area: reading {args.netlist}")
+    if args.netlist.endswith(".json"):
+        modules, columns, keys = read_json(args.netlist), RTL_COLUMNS, ["flop_bits", "array_bits"]
+    else:
+        modules, columns, keys = read_stat(args.netlist), STAT_COLUMNS, ["area"]
     if args.top not in modules:
-        sys.exit(f"unit_area: FAIL, top {args.top} not found in {args.stat}")
+        sys.exit(f"unit_area: FAIL, top {args.top} not found in {args.netlist}")
     memo = {}
-    top_cells, top_area, top_macros = totals(modules, args.top, memo)
+    top_total = totals(modules, args.top, memo)
+    size = lambda total: sum(total[key] for key in keys)
+    if not size(top_total):
+        sys.exit(f"unit_area: FAIL, no {' or '.join(keys)} found under {args.top}")
 
-    # List each kept module down to the given depth, largest first
+    # List each module down to the given depth, largest first
     rows = []
 
     def walk(name, depth, path, count):
-        module = modules[name]
-        cells, area, macros = memo[name]
-        rows.append((path, count, cells, area, macros, module))
+        rows.append((path, count, memo[name]))
         if depth == args.depth:
             return
-        children = sorted(module.children, key=lambda child: -memo[child][1])
-        for child in children:
+        module = modules[name]
+        for child in sorted(module.children, key=lambda child: -size(memo[child])):
             instances = module.children[child]
             label = unit_name(child) if instances == 1 else f"{unit_name(child)} x{instances}"
             walk(child, depth + 1, path + [label], count * instances)
 
     walk(args.top, 0, [args.top], 1)
 
-    print(f"| Unit | Cells | Area (um^2) | Share | Macros | Own cells |")
-    print(f"| --- | ---: | ---: | ---: | ---: | ---: |")
-    for path, count, cells, area, macros, module in rows:
+    print("| Unit | " + " | ".join(title for _, title, _ in columns) + " | Share |")
+    print("| --- |" + " ---: |" * (len(columns) + 1))
+    for path, count, total in rows:
         label = " / ".join(path[1:]) or path[0]
-        print(f"| {label} | {count * cells:,} | {count * area:,.0f} | "
-              f"{100 * count * area / top_area:.1f} % | {count * macros} | "
-              f"{count * (module.cells or 0):,} |")
-    print(f"unit_area: {args.top} total {top_cells:,} cells, {top_area:,.0f} um^2, "
-          f"{top_macros} macros")
+        cells = [form.format(count * total[name]) for name, _, form in columns]
+        share = 100 * count * size(total) / size(top_total)
+        print(f"| {label} | " + " | ".join(cells) + f" | {share:.1f} % |")
+    summary = ", ".join(f"{form.format(top_total[name])} {title.lower()}"
+                        for name, title, form in columns)
+    print(f"unit_area: {args.top} total {summary}")
 
 
 if __name__ == "__main__":
