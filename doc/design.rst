@@ -102,7 +102,7 @@ placement halo of 2 um.
 The table lists the buffers and the context-indexed copies, with the size of one
 instance in the handset build and the macros of one instance in each build. Pipeline
 registers, queues and sorter state are not in it. The CPE column applies the same choice
-to the CPE parameters, because no CPE top is built yet.
+to the CPE parameters.
 
 ======================= ========= ================== ====================== ======================= ==========================
 Array                   Instances Words x bits       Handset                CPE                     Reason
@@ -235,6 +235,57 @@ engines with the PED left out of the key, so their latency equals that of a sort
 The K-best levels and the list LLR unit run on a gated clock. The gate opens when the RE
 issue sends a K-best RE, for every broadcast (to update the context copies), and while
 either unit holds work, and CTRL.KBEST_CLK_FORCE or reset holds it open.
+
+Area by unit
+------------
+
+Almost all of the logic outside the macros is storage in flops and the adders of the
+K-best levels and the QRD. ``make unit-bits`` counts the bits that each unit keeps in
+flops, as registers or as arrays of 4,096 bits or fewer, and the README gives the table
+for both tops. In the handset the K-best unit holds two thirds of these bits and the QRD
+a further 18 %. In the CPE the K-best unit holds 46 % and the QRD 35 %. R inversion comes
+next in both, and every other unit is below 3 %.
+
+The K-best levels cost the most because every level keeps a whole K-best list per
+sorter engine. In the handset a level has four engines, and each holds 16 parents with
+their next child (864 bits), the six children of every parent that are still to be merged
+(2,208 bits) and the 16 parent paths (384 bits). The 32 engines of the handset hold
+112,672 bits, 40 % of all flops. The engine count follows from the RE interval, because an
+engine is busy for 2K cycles per RE, and every engine is sized for K of 16, because the
+slow class uses all four. The two expanders of a level add about 5,800 bits of pipeline.
+
+The QRD costs its CORDIC lanes. Each of the four column steps in the handset runs a phase
+lane and three tree levels, each of 16 micro-rotation stages, so the QRD holds 28,075
+adder bits. Its handover buffers stay in flops because each is below the macro threshold.
+In the CPE the eight steps and the wider rows make the QRD three quarters the size of the
+K-best unit.
+
+Where area is spent without a throughput reason
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The following cost area that no throughput figure needs. The first has been cut, and the
+others are open.
+
+* The header queue of a K-best level carried the received values of all eight real
+  coordinates, although a level needs only those of the levels below it. A level now
+  queues only those, which saves 5,600 bits in the handset.
+* Every parent path in a sorter engine holds all eight coordinates (24 bits), although at
+  a level the coordinates at and below its own are still zero. Trimming the path to the
+  decided coordinates would save 6,912 bits in the handset engines, and the expander
+  pipelines carry the same zeros.
+* Modulation and layer count are kept per context in the K-best unit, the list LLR unit,
+  the LMMSE LLR unit and the packer, each as its own 32-entry copy of the
+  ``pmd_grp_info_if`` broadcast. The K-best unit keeps the zero-layer mask twice, before
+  and after the permutation. These copies are small (about 1,000 bits together), but the
+  RE tag could carry the few bits that the RE path needs.
+* The LMMSE LLR pipeline carries the axis labels, the bit map, the scale and the shift of
+  a layer through all ten stages, although the labels are last used in stage 2, the scale
+  in stage 6 and the shift in stage 7. About 350 of its 1,080 slot bits are unused.
+* The handset top ties off the read-error mark of the input streams, the ring submit
+  path and the DMA fault input, and drops the slot and group index of the LLR sideband.
+  A flat synthesis removes the logic behind them, but a synthesis that keeps the units as
+  modules (``SYNTH_HIERARCHICAL=1``) does not, because constants do not cross a kept
+  module boundary.
 
 CPE DMA read side
 -----------------

@@ -70,7 +70,8 @@ ASAP7 (`$FLOW_HOME`) are needed for synthesis and layout only.
 | `make mutants` | The mutant table in `dv/mutants` against each unit's test (known issue 7) |
 | `make coverage` | `make test` with line and branch coverage |
 | `make accuracy` | Uncoded BER of the fixed-point model against the float64 model |
-| `make synth SYNTH_TOP=...` | OpenROAD flow synthesis at 425 MHz on ASAP7 |
+| `make synth SYNTH_TOP=...` | OpenROAD flow synthesis at 425 MHz on ASAP7, with cells, area and macros per unit |
+| `make unit-bits SYNTH_TOP=...` | Bits in flops, adder bits, multipliers and macros per unit, from the flow's elaborated netlist |
 | `make pnr SYNTH_TOP=...` | OpenROAD flow through routing |
 
 `bash .ci/run` installs the Python packages and runs `make lint`, `make elab`,
@@ -93,7 +94,7 @@ Each figure names the command that measured it. Targets are the requirements'.
 | Fault capture after the faulty input, worst case measured | 2,000 cycles | 1,219 | `make test` (`test_top_hs[fault_capture_latency]`) |
 | QRD initiation interval, handset / CPE | 48 / 192 cycles | 40 / 144 | `make test` (`test_qrd`) |
 | Job queue neither loses nor duplicates a completion | proof | proved (k-induction) | `make formal` |
-| Setup slack at 425 MHz, slow corner, after synthesis | 0 ps or more | see below | `make synth` |
+| Setup slack at 425 MHz, slow corner, after synthesis | 0 ps or more | units only, full tops not measured (see below) | `make synth` |
 
 Synthesis of single units through their test wrappers, before placement:
 
@@ -114,8 +115,43 @@ Layout of one unit through the stock flow, with the same configuration and const
 | `pmd_select` (handset) | 10k | 0, no unrouted net | +603 / +831 ps | +30 / +52 ps | `make pnr SYNTH_TOP=pmd_select_tb CORE_UTILIZATION=30` |
 
 Each run names the unit's sources and its test wrapper in `SYNTH_FILES`. The test
-wrappers have wide flat ports, so the pin count sets the die size of `pmd_select_tb`. The whole handset
-top has not been synthesized or laid out (see the known issues).
+wrappers have wide flat ports, so the pin count sets the die size of `pmd_select_tb`.
+
+### Full tops
+
+`make synth` keeps the units as modules (`SYNTH_HIERARCHICAL=1` in `syn/config.mk`) and
+writes the cells, area and macros of each unit to `unit_area.txt` in its build folder.
+Neither top has finished `make synth` yet (known issue 3), so the cells, area and slack of
+the full tops are not known.
+
+| Top | Cells | Area | Macros | Worst setup slack | Measured by |
+| --- | --- | --- | --- | --- | --- |
+| `pmd_top_hs` | not measured | not measured | 75 | not measured | `make unit-bits SYNTH_TOP=pmd_top_hs` |
+| `pmd_top_cpe` | not measured | not measured | 215 | not measured | `make unit-bits SYNTH_TOP=pmd_top_cpe` |
+
+The per-unit breakdown below comes from the same elaborated netlist that synthesis
+starts from. Bits in flops are registers plus arrays of 4,096 bits or fewer, which are not
+put on macros. Memory macros are counted apart. The share is of all bits in flops.
+
+| Unit | Handset bits in flops | Adder bits | Multipliers | Macros | Share | CPE bits in flops | Adder bits | Multipliers | Macros | Share |
+| --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: |
+| `pmd_kbest` | 188,337 | 45,626 | 80 | 8 | 66.6 % | 219,421 | 52,233 | 192 | 54 | 45.8 % |
+| `pmd_qrd` | 51,300 | 28,075 | 47 | 28 | 18.1 % | 169,298 | 69,818 | 111 | 104 | 35.3 % |
+| `pmd_rinv` | 10,749 | 2,167 | 33 | 0 | 3.8 % | 27,500 | 3,395 | 33 | 0 | 5.7 % |
+| `pmd_pack` | 7,210 | 814 | 16 | 10 | 2.6 % | 10,055 | 1,154 | 16 | 18 | 2.1 % |
+| `pmd_list_llr` | 7,165 | 3,932 | 6 | 0 | 2.5 % | 8,664 | 6,189 | 6 | 0 | 1.8 % |
+| `pmd_lmmse_llr` | 4,240 | 1,882 | 16 | 5 | 1.5 % | 4,955 | 1,883 | 16 | 9 | 1.0 % |
+| `pmd_mve` | 3,323 | 778 | 16 | 16 | 1.2 % | 7,376 | 1,548 | 32 | 10 | 1.5 % |
+| `pmd_ingest` | 3,144 | 668 | 17 | 0 | 1.1 % | 6,834 | 946 | 25 | 0 | 1.4 % |
+| `pmd_select` | 2,463 | 17 | 0 | 0 | 0.9 % | 9,407 | 17 | 0 | 0 | 2.0 % |
+| `pmd_re_issue` | 1,857 | 307 | 0 | 8 | 0.7 % | 2,239 | 565 | 0 | 16 | 0.5 % |
+| `pmd_regs` | 1,665 | 652 | 0 | 0 | 0.6 % | 1,749 | 652 | 0 | 0 | 0.4 % |
+| `pmd_job_queue` | 1,252 | 82 | 0 | 0 | 0.4 % | 1,252 | 82 | 0 | 0 | 0.3 % |
+| `pmd_dma` | | | | | | 10,340 | 879 | 8 | 4 | 2.2 % |
+| Whole top | 282,705 | 85,000 | 231 | 75 | 100 % | 479,090 | 139,361 | 439 | 215 | 100 % |
+
+`doc/design.rst` (Area by unit) explains the largest items and lists the area that no
+throughput figure needs.
 
 ## Known issues
 
@@ -130,12 +166,21 @@ The test suite passes with these items open. Each has its reason.
    The ingest and packer benches tie the abort inputs off. The job queue bench drives an
    input cut, status in flight and a last status beat that has left the core, but the other
    abort paths are checked only by the top-level cases and the bound checkers.
-3. Of the units, only `pmd_select` has been laid out (see the results). `make pnr` of
-   `pmd_lmmse_llr_tb` reached detailed routing and was killed when the machine ran out of
-   memory while other builds ran, and no other unit has been tried. `make synth` of the
-   whole handset top has not been run, and neither has the gate-level simulation of a
-   routed netlist. The full design is far above 40,000 cells and must be laid out unit by
-   unit.
+3. Neither full top has finished `make synth`. The first handset run stopped in
+   elaboration because the core's job port had no modport, which a kept module boundary
+   needs, and that is fixed. The second run, `make synth SYNTH_TOP=pmd_top_hs` under a
+   14 GB memory limit, was still in ABC technology mapping after an hour. ABC maps the
+   kept modules one at a time, one to two minutes for each of the 16 CORDIC lanes, and
+   the 32 sorter engines, 16 expanders and the other units were still to come. Its peak
+   memory so far was 5.8 GB. It started before the K-best header
+   queue cut. `make synth` of `pmd_top_cpe` was not started, because only one synthesis
+   may run at a time and the handset run had not ended. The cells, area and setup slack
+   of the full tops are therefore unknown, and no setup path of a full top has been
+   seen or fixed. Of the units, only `pmd_select` has been laid out (see the results).
+   `make pnr` of `pmd_lmmse_llr_tb` reached detailed routing and was killed when the
+   machine ran out of memory while other builds ran. The gate-level simulation of a
+   routed netlist has not been run. The full design is far above 40,000 cells and must be
+   laid out unit by unit.
 4. Arrays above 4,096 bits are on the ASAP7 fakeram and fakeregfile macros, but the
    packer's group fields, the RE issue's context copy and the narrower K-best row stores
    stay in flops because each is 4,096 bits or fewer (see the storage table in
@@ -143,10 +188,11 @@ The test suite passes with these items open. Each has its reason.
    meets a write of the same word, a case that the macros' Liberty views do not define.
    Only `pmd_ram_1r1w` on its own has been synthesized with macros, and no macro has
    been placed.
-5. Area is far above the review's estimate: one K-best level is 160k cells after synthesis,
-   so the eight handset levels are estimated above one million cells, and the QRD is
-   483k cells with its arrays in flops. These figures were measured before the arrays
-   moved to macros and have not been rerun since.
+5. Area is far above the review's estimate. Two thirds of the handset's bits in flops are
+   in the K-best levels (see the full-top results). The unit cell counts in the results (one K-best level at 160k cells, the QRD at
+   483k) were measured before the arrays moved to macros and have not been rerun. The
+   area that `doc/design.rst` lists as having no throughput reason is cut only for the
+   K-best header queues.
 6. `make coverage` has not been run, so the 90 % line and branch target is not shown, and
    coverage is not part of CI.
 7. `make mutants` fails, so it is not part of CI. Of the 30 mutants, 21 are killed by their
@@ -170,3 +216,7 @@ The test suite passes with these items open. Each has its reason.
     this case.
 13. An aborted group still passes through the QRD and R inversion before its context is
     released, about 460 cycles in the handset.
+14. `make synth` keeps the units as modules so that it can report each unit's cells and
+    area. Constants and unused outputs do not cross a kept module boundary, so the logic
+    behind the handset's tied-off CPE inputs stays in the netlist, and the cell count is
+    somewhat above that of a flat synthesis.
