@@ -39,6 +39,8 @@ module pmd_kbest_sorter
   localparam int unsigned RANK_W = K_W - 1;
   localparam int unsigned ROW_LEN = PAM_MAX - 2;
   localparam int unsigned KEY_W = PED_W + RANK_W + LEVEL_W;
+  localparam int unsigned DECIDED = DEPTH - 1 - COORD;
+  localparam int unsigned PATH_KEPT = DECIDED > 0 ? DECIDED : 1;
 
   typedef enum logic [1:0] {
     ENGINE_IDLE = 2'd0,
@@ -62,30 +64,30 @@ module pmd_kbest_sorter
     logic [LEVEL_W-1:0] level;
   } child_t;
 
-  phase_e                            phase;
-  logic   [ RANK_W-1:0]              count;
-  logic                              slow;
-  logic   [CHILD_W-1:0]              children;
-  logic                              skip;
-  logic   [    K_W-1:0]              survivors;
+  phase_e                              phase;
+  logic   [   RANK_W-1:0]              count;
+  logic                                slow;
+  logic   [  CHILD_W-1:0]              children;
+  logic                                skip;
+  logic   [      K_W-1:0]              survivors;
 
-  head_t                             heads        [K_MAX];
-  child_t                            rows         [K_MAX] [ROW_LEN];
-  logic   [  DEPTH-1:0][LEVEL_W-1:0] paths        [K_MAX];
+  head_t                               heads        [K_MAX];
+  child_t                              rows         [K_MAX] [ROW_LEN];
+  logic   [PATH_KEPT-1:0][LEVEL_W-1:0] paths        [K_MAX];
 
-  logic                              load_start;
-  logic                              loading;
-  logic                              popping;
-  logic                              ignore_ped;
-  logic   [  KEY_W-1:0]              incoming_key;
-  logic   [  KEY_W-1:0]              key          [K_MAX];
-  logic                              last_slot;
-  logic                              clear;
-  head_t                             incoming;
-  head_t                             current      [K_MAX];
-  logic   [  K_MAX-1:0]              ahead;
-  head_t                             updated      [K_MAX];
-  head_t                             top;
+  logic                                load_start;
+  logic                                loading;
+  logic                                popping;
+  logic                                ignore_ped;
+  logic   [    KEY_W-1:0]              incoming_key;
+  logic   [    KEY_W-1:0]              key          [K_MAX];
+  logic                                last_slot;
+  logic                                clear;
+  head_t                               incoming;
+  head_t                               current      [K_MAX];
+  logic   [    K_MAX-1:0]              ahead;
+  head_t                               updated      [K_MAX];
+  head_t                               top;
 
   assign load_start = in_start && in_engine == ENGINE_W'(ENGINE);
   assign loading = load_start || phase == ENGINE_LOAD;
@@ -195,7 +197,7 @@ module pmd_kbest_sorter
       for (int j = 0; j < ROW_LEN; j++) begin
         rows[incoming.parent][j] <= '{ped: in_child_ped[j+2], level: in_child_level[j+2]};
       end
-      paths[incoming.parent] <= in_path;
+      paths[incoming.parent] <= in_path[DEPTH-1-:PATH_KEPT];
     end else if (popping) begin
       for (int j = 0; j + 1 < ROW_LEN; j++) begin
         rows[top.parent][j] <= rows[top.parent][j+1];
@@ -203,11 +205,22 @@ module pmd_kbest_sorter
     end
   end
 
+  // Keep only the coordinates above this level in the parent paths. The levels below have
+  // not decided theirs yet, so they arrive as zero and leave as zero.
+  logic unused_path;
+  assign unused_path = ^in_path[DEPTH-1-PATH_KEPT:0];
+
   // Register the popped survivor with its path
   always_ff @(posedge clk) begin
     out_ped <= top.ped;
     for (int d = 0; d < DEPTH; d++) begin
-      out_path[d] <= (d == COORD) ? top.level : paths[top.parent][d];
+      if (d == COORD) begin
+        out_path[d] <= top.level;
+      end else if (d > COORD) begin
+        out_path[d] <= paths[top.parent][d-COORD-1];
+      end else begin
+        out_path[d] <= '0;
+      end
     end
     if (!rst_n) begin
       out_active <= 1'b0;
