@@ -243,14 +243,14 @@ Almost all of the logic outside the macros is storage in flops and the adders of
 K-best levels and the QRD. ``make unit-bits`` counts the bits that each unit keeps in
 flops, as registers or as arrays of 4,096 bits or fewer, and the README gives the table
 for both tops. In the handset the K-best unit holds two thirds of these bits and the QRD
-a further 18 %. In the CPE the K-best unit holds 46 % and the QRD 35 %. R inversion comes
+a further 19 %. In the CPE the K-best unit holds 44 % and the QRD 36 %. R inversion comes
 next in both, and every other unit is below 3 %.
 
 The K-best levels cost the most because every level keeps a whole K-best list per
 sorter engine. In the handset a level has four engines, and each holds 16 parents with
 their next child (864 bits), the six children of every parent that are still to be merged
-(2,208 bits) and the 16 parent paths (384 bits). The 32 engines of the handset hold
-112,672 bits, 40 % of all flops. The engine count follows from the RE interval, because an
+(2,208 bits) and the 16 parent paths. The 32 engines of the handset hold 105,760 bits,
+38 % of all flops. The engine count follows from the RE interval, because an
 engine is busy for 2K cycles per RE, and every engine is sized for K of 16, because the
 slow class uses all four. The two expanders of a level add about 5,800 bits of pipeline.
 
@@ -263,16 +263,16 @@ K-best unit.
 Where area is spent without a throughput reason
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The following cost area that no throughput figure needs. The first has been cut, and the
-others are open.
+The following cost area that no throughput figure needs. The first two have been cut, and
+the others are open.
 
 * The header queue of a K-best level carried the received values of all eight real
   coordinates, although a level needs only those of the levels below it. A level now
   queues only those, which saves 5,600 bits in the handset.
-* Every parent path in a sorter engine holds all eight coordinates (24 bits), although at
-  a level the coordinates at and below its own are still zero. Trimming the path to the
-  decided coordinates would save 6,912 bits in the handset engines, and the expander
-  pipelines carry the same zeros.
+* Every parent path in a sorter engine held all eight coordinates (24 bits), although at
+  a level the coordinates at and below its own are still zero. An engine now keeps only
+  the decided coordinates, which saves 6,912 bits in the handset and 13,056 in the CPE.
+  The expander pipelines still carry the zeros.
 * Modulation and layer count are kept per context in the K-best unit, the list LLR unit,
   the LMMSE LLR unit and the packer, each as its own 32-entry copy of the
   ``pmd_grp_info_if`` broadcast. The K-best unit keeps the zero-layer mask twice, before

@@ -129,26 +129,27 @@ the full tops are not known.
 | `pmd_top_hs` | not measured | not measured | 75 | not measured | `make unit-bits SYNTH_TOP=pmd_top_hs` |
 | `pmd_top_cpe` | not measured | not measured | 215 | not measured | `make unit-bits SYNTH_TOP=pmd_top_cpe` |
 
-The per-unit breakdown below comes from the same elaborated netlist that synthesis
-starts from. Bits in flops are registers plus arrays of 4,096 bits or fewer, which are not
+The per-unit breakdown below was measured by `make unit-bits SYNTH_TOP=pmd_top_hs` and
+`make unit-bits SYNTH_TOP=pmd_top_cpe` on the elaborated netlist that synthesis starts
+from. Bits in flops are registers plus arrays of 4,096 bits or fewer, which are not
 put on macros. Memory macros are counted apart. The share is of all bits in flops.
 
 | Unit | Handset bits in flops | Adder bits | Multipliers | Macros | Share | CPE bits in flops | Adder bits | Multipliers | Macros | Share |
 | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: |
-| `pmd_kbest` | 188,337 | 45,626 | 80 | 8 | 66.6 % | 219,421 | 52,233 | 192 | 54 | 45.8 % |
-| `pmd_qrd` | 51,300 | 28,075 | 47 | 28 | 18.1 % | 169,298 | 69,818 | 111 | 104 | 35.3 % |
-| `pmd_rinv` | 10,749 | 2,167 | 33 | 0 | 3.8 % | 27,500 | 3,395 | 33 | 0 | 5.7 % |
-| `pmd_pack` | 7,210 | 814 | 16 | 10 | 2.6 % | 10,055 | 1,154 | 16 | 18 | 2.1 % |
-| `pmd_list_llr` | 7,165 | 3,932 | 6 | 0 | 2.5 % | 8,664 | 6,189 | 6 | 0 | 1.8 % |
-| `pmd_lmmse_llr` | 4,240 | 1,882 | 16 | 5 | 1.5 % | 4,955 | 1,883 | 16 | 9 | 1.0 % |
-| `pmd_mve` | 3,323 | 778 | 16 | 16 | 1.2 % | 7,376 | 1,548 | 32 | 10 | 1.5 % |
-| `pmd_ingest` | 3,144 | 668 | 17 | 0 | 1.1 % | 6,834 | 946 | 25 | 0 | 1.4 % |
+| `pmd_kbest` | 181,425 | 45,626 | 80 | 8 | 65.8 % | 206,365 | 52,233 | 192 | 54 | 44.3 % |
+| `pmd_qrd` | 51,300 | 28,075 | 47 | 28 | 18.6 % | 169,298 | 69,818 | 111 | 104 | 36.3 % |
+| `pmd_rinv` | 10,749 | 2,167 | 33 | 0 | 3.9 % | 27,500 | 3,395 | 33 | 0 | 5.9 % |
+| `pmd_pack` | 7,210 | 814 | 16 | 10 | 2.6 % | 10,055 | 1,154 | 16 | 18 | 2.2 % |
+| `pmd_list_llr` | 7,165 | 3,932 | 6 | 0 | 2.6 % | 8,664 | 6,189 | 6 | 0 | 1.9 % |
+| `pmd_lmmse_llr` | 4,240 | 1,882 | 16 | 5 | 1.5 % | 4,955 | 1,883 | 16 | 9 | 1.1 % |
+| `pmd_mve` | 3,323 | 778 | 16 | 16 | 1.2 % | 7,376 | 1,548 | 32 | 10 | 1.6 % |
+| `pmd_ingest` | 3,144 | 668 | 17 | 0 | 1.1 % | 6,834 | 946 | 25 | 0 | 1.5 % |
 | `pmd_select` | 2,463 | 17 | 0 | 0 | 0.9 % | 9,407 | 17 | 0 | 0 | 2.0 % |
 | `pmd_re_issue` | 1,857 | 307 | 0 | 8 | 0.7 % | 2,239 | 565 | 0 | 16 | 0.5 % |
 | `pmd_regs` | 1,665 | 652 | 0 | 0 | 0.6 % | 1,749 | 652 | 0 | 0 | 0.4 % |
-| `pmd_job_queue` | 1,252 | 82 | 0 | 0 | 0.4 % | 1,252 | 82 | 0 | 0 | 0.3 % |
-| `pmd_dma` | | | | | | 10,340 | 879 | 8 | 4 | 2.2 % |
-| Whole top | 282,705 | 85,000 | 231 | 75 | 100 % | 479,090 | 139,361 | 439 | 215 | 100 % |
+| `pmd_job_queue` | 1,252 | 82 | 0 | 0 | 0.5 % | 1,252 | 82 | 0 | 0 | 0.3 % |
+| `pmd_dma` |  |  |  |  |  | 10,340 | 879 | 8 | 4 | 2.2 % |
+| Whole top | 275,793 | 85,000 | 231 | 75 | 100 % | 466,034 | 139,361 | 439 | 215 | 100 % |
 
 `doc/design.rst` (Area by unit) explains the largest items and lists the area that no
 throughput figure needs.
@@ -173,7 +174,7 @@ The test suite passes with these items open. Each has its reason.
    kept modules one at a time, one to two minutes for each of the 16 CORDIC lanes, and
    the 32 sorter engines, 16 expanders and the other units were still to come. Its peak
    memory so far was 5.8 GB. It started before the K-best header
-   queue cut. `make synth` of `pmd_top_cpe` was not started, because only one synthesis
+   queue and sorter path cuts. `make synth` of `pmd_top_cpe` was not started, because only one synthesis
    may run at a time and the handset run had not ended. The cells, area and setup slack
    of the full tops are therefore unknown, and no setup path of a full top has been
    seen or fixed. Of the units, only `pmd_select` has been laid out (see the results).
@@ -189,10 +190,10 @@ The test suite passes with these items open. Each has its reason.
    Only `pmd_ram_1r1w` on its own has been synthesized with macros, and no macro has
    been placed.
 5. Area is far above the review's estimate. Two thirds of the handset's bits in flops are
-   in the K-best levels (see the full-top results). The unit cell counts in the results (one K-best level at 160k cells, the QRD at
-   483k) were measured before the arrays moved to macros and have not been rerun. The
-   area that `doc/design.rst` lists as having no throughput reason is cut only for the
-   K-best header queues.
+   in the K-best levels (see the full-top results). The unit cell counts in the results
+   (one K-best level at 160k cells, the QRD at 483k) were measured before the arrays moved
+   to macros and have not been rerun. Of the area that `doc/design.rst` lists as having
+   no throughput reason, only the K-best header queues and sorter paths have been cut.
 6. `make coverage` has not been run, so the 90 % line and branch target is not shown, and
    coverage is not part of CI.
 7. `make mutants` fails, so it is not part of CI. Of the 30 mutants, 21 are killed by their
