@@ -16,16 +16,16 @@ time-out fails the test.
 Models
 ------
 
-================================ ==============================================================
-File                             Checks
-================================ ==============================================================
-``dv/tests/model/test_reference.py`` Float references: unitary Q, K-best with a full list equal to
-                                 exhaustive max-log, 38.211 labels, Kronecker correlation
-``dv/tests/model/test_fixed.py`` Fixed-point model: word bounds, QRD against scipy within the
-                                 orthonormality bound, reciprocal bound, survivor tie order,
-                                 LMMSE against float, clamp and saturation rules
-``dv/tests/top/test_txn.py``     Job rules of the transaction model without a simulator
-================================ ==============================================================
+====================================== ==============================================================
+File                                   Checks
+====================================== ==============================================================
+``dv/tests/model/test_reference.py``   Float references: unitary Q, K-best with a full list equal to
+                                       exhaustive max-log, 38.211 labels, Kronecker correlation
+``dv/tests/model/test_fixed.py``       Fixed-point model: word bounds, QRD against scipy within the
+                                       orthonormality bound, reciprocal bound, survivor tie order,
+                                       LMMSE against float, clamp and saturation rules
+``dv/tests/top/test_txn.py``           Job rules of the transaction model without a simulator
+====================================== ==============================================================
 
 Unit tests
 ----------
@@ -104,7 +104,8 @@ Case                                     Purpose
 ``reset_mid_traffic``                    Reset with traffic on every port, then an access and a
                                          beat in the first cycle after reset (DR8)
 ``submit_overflow``                      Submit with four slots taken (DR9)
-``throughput_64qam``, ``throughput_qpsk``, Cycles per RE over a 40-group job of 12-RE groups
+``throughput_64qam``,                    Cycles per RE over a 40-group job of 12-RE groups
+``throughput_qpsk``,
 ``throughput_kbest8``,
 ``throughput_kbest16``
 ``long_backpressure``                    Output held off while many groups are in the block (DR1)
