@@ -239,10 +239,10 @@ either unit holds work, and CTRL.KBEST_CLK_FORCE or reset holds it open.
 Area by unit
 ------------
 
-Almost all of the logic outside the macros is storage in flops and the adders of the
-K-best levels and the QRD. ``make unit-bits`` counts the bits that each unit keeps in
-flops, as registers or as arrays of 4,096 bits or fewer, and the README gives the table
-for both tops. In the handset the K-best unit holds two thirds of these bits and the QRD
+``make unit-bits`` counts the bits that each unit keeps in flops, as registers or as
+arrays of 4,096 bits or fewer, with its adder bits, multipliers and macros, and the README
+gives the table for both tops. The cell area per unit will come from ``make synth``, which
+has not yet finished for a full top. In the handset the K-best unit holds two thirds of these bits and the QRD
 a further 19 %. In the CPE the K-best unit holds 44 % and the QRD 36 %. R inversion comes
 next in both, and every other unit is below 3 %.
 
