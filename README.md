@@ -169,19 +169,20 @@ The test suite passes with these items open. Each has its reason.
    abort paths are checked only by the top-level cases and the bound checkers.
 3. Neither full top has finished `make synth`. The first handset run stopped in
    elaboration because the core's job port had no modport, which a kept module boundary
-   needs, and that is fixed. The second run, `make synth SYNTH_TOP=pmd_top_hs` under a
-   14 GB memory limit, was still in ABC technology mapping after an hour. ABC maps the
-   kept modules one at a time, one to two minutes for each of the 16 CORDIC lanes, and
-   the 32 sorter engines, 16 expanders and the other units were still to come. Its peak
-   memory so far was 5.8 GB. It started before the K-best header
-   queue and sorter path cuts. `make synth` of `pmd_top_cpe` was not started, because only one synthesis
-   may run at a time and the handset run had not ended. The cells, area and setup slack
-   of the full tops are therefore unknown, and no setup path of a full top has been
-   seen or fixed. Of the units, only `pmd_select` has been laid out (see the results).
-   `make pnr` of `pmd_lmmse_llr_tb` reached detailed routing and was killed when the
-   machine ran out of memory while other builds ran. The gate-level simulation of a
-   routed netlist has not been run. The full design is far above 40,000 cells and must be
-   laid out unit by unit.
+   needs, and that is fixed. The second run, `make synth SYNTH_TOP=pmd_top_hs` under a 14
+   GB memory limit, was still in ABC technology mapping after 1 hour 50 minutes. ABC maps
+   the kept modules one at a time. By then it had mapped the 16 CORDIC lanes (one to two
+   minutes each), 13 of the 16 K-best expanders (about 2.5 minutes each) and four small
+   units, and the 32 sorter engines, the K-best levels, the QRD steps and the other units
+   were still to come, so a full handset run takes several hours on this machine. Its
+   resident memory stayed at 5.8 GB. It started before the K-best header queue and sorter
+   path cuts. `make synth` of `pmd_top_cpe` was not started, because only one synthesis
+   may run at a time and the handset run had not ended. The cells, area and setup slack of
+   the full tops are therefore unknown, and no setup path of a full top has been seen or
+   fixed. Of the units, only `pmd_select` has been laid out (see the results). `make pnr`
+   of `pmd_lmmse_llr_tb` reached detailed routing and was killed when the machine ran out
+   of memory while other builds ran. The gate-level simulation of a routed netlist has not
+   been run. The full design is far above 40,000 cells and must be laid out unit by unit.
 4. Arrays above 4,096 bits are on the ASAP7 fakeram and fakeregfile macros, but the
    packer's group fields, the RE issue's context copy and the narrower K-best row stores
    stay in flops because each is 4,096 bits or fewer (see the storage table in
