@@ -44,7 +44,7 @@ FLOW_MAKE = $(MAKE) --no-print-directory -C $(FLOW_HOME) \
 	WORK_HOME=$(abspath $(BUILD_DIR)/syn/$(SYNTH_NAME))
 FLOW_REPORTS = $(BUILD_DIR)/syn/$(SYNTH_NAME)/reports/asap7/$(SYNTH_TOP)/base
 
-.PHONY: all lint elab test coverage formal mutants accuracy synth pnr format format-check
+.PHONY: all lint elab test coverage formal mutants accuracy synth unit-bits pnr format format-check
 
 all: lint elab test
 
@@ -291,7 +291,21 @@ synth:
 	  RUN_SCRIPT=$(abspath syn/report_timing.tcl) RUN_LOG_NAME_STEM=pmd_synth_timing \
 	  PMD_STAGE_DB=1_synth.odb PMD_STAGE_SDC=1_synth.sdc \
 	  | tee $(BUILD_DIR)/syn/$(SYNTH_NAME)/synth_timing.txt | grep '^pmd_timing:'
-	grep -A 1 'Chip area' $(FLOW_REPORTS)/synth_stat.txt
+	run $(PYTHON) syn/unit_area.py $(FLOW_REPORTS)/synth_stat.txt $(SYNTH_TOP) \
+	  | tee $(BUILD_DIR)/syn/$(SYNTH_NAME)/unit_area.txt
+
+# Flop, array, adder and multiplier bits per unit from the flow's elaborated
+# netlist, in minutes where a full synthesis takes hours
+unit-bits:
+	@$(shell_helpers)
+	$(check_flow)
+	$(synth_sources)
+	work=$(abspath $(BUILD_DIR)/syn/$(SYNTH_NAME)_bits)
+	run $(FLOW_MAKE) WORK_HOME=$$work VERILOG_FILES="$$sources" \
+	  $$work/results/asap7/$(SYNTH_TOP)/base/1_1_yosys_canonicalize.rtlil
+	run yosys -q -p "read_rtlil $$work/results/asap7/$(SYNTH_TOP)/base/1_1_yosys_canonicalize.rtlil; \
+	  proc; opt_clean; write_json $$work/units.json"
+	run $(PYTHON) syn/unit_area.py $$work/units.json $(SYNTH_TOP) | tee $$work/unit_bits.txt
 
 # Route, then check DRC, routing and slack at both corners
 pnr:
