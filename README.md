@@ -5,15 +5,21 @@ sits between a channel estimator and an LDPC rate-recovery path. For every resou
 group it runs a sorted MMSE-extended QR decomposition, chooses between a K-best list
 sphere detector and an LMMSE detector, and delivers clipped 8-bit max-log LLRs with a
 status word per group. The block is written in SystemVerilog for one 425 MHz clock on
-ASAP7.
+ASAP7 and ships in two builds that share one core.
 
 ```
-  ch_t*  ──┐                                        group contexts (32)
-  re_t*  ──┼─> ingest ──> QRD ──> select ──> rinv ──────────┐ F, R, scales, perm
-           │   (exponent,                                   │
-           │    RE buffer) ──> RE issue ──> MVE ────────────┴─┬─> LMMSE LLR ─────────┬─> pack ──> llr_t*
-           │                                                  └─> K-best ─> list LLR ┘    │
-  APB ─────┴─> regs <──> job queue <─────────── group status ──────────────────────────────┘  irq
+  handset: ch_t*, re_t* ──────────────────────┐
+  CPE:     m_axi AR/R ─> DMA ring fetch,      │
+                         group reads ─────────┤               group contexts (32)
+                                              ├─> ingest ──> QRD ──> select ──> rinv ─────┐ F, R, scales, perm
+                                              │   (exponent,                              │
+                                              │    RE buffer) ──> RE issue ──> MVE ───────┴─┬─> LMMSE LLR ────────┬─> pack
+                                              │                                             └─> K-best ─> list LLR ┘    │
+  APB ──────────────> regs <──> job queue <───┴───────────── group status ───────────────────────────────────────────┤
+                        │                                                                                            │
+  handset: llr_t* <─────┼────────────────────────────────────────────────────────────────────────────────────────────┤
+  CPE:     m_axi AW/W/B <─ DMA write engine (LLRs, status blocks, retire) <───────────────────────────────────────────┘
+                        └─> irq
 ```
 
 ## Features
@@ -21,10 +27,13 @@ ASAP7.
 - Handset top `pmd_top_hs`: 4 receive antennas, 1 to 4 layers, channel and RE packets on
   64-bit AXI4-Stream, LLRs on a 64-bit AXI4-Stream with backpressure, APB4 registers and
   an interrupt.
-- CPE top `pmd_top_cpe`: 8 receive antennas, 1 to 8 layers, a 128-bit AXI4 master that
-  fetches descriptors from a ring in memory, reads each group's channel and REs, and
-  writes LLRs and group status blocks back (see known issue 1).
-- QPSK, 16-QAM and 64-QAM; groups of 1 to 4 RBs (12 to 48 REs).
+- CPE top `pmd_top_cpe`: 8 receive antennas, 1 to 8 layers, and a 128-bit AXI4 master
+  (`pmd_dma`) that fetches descriptors from a ring in memory, reads each group's channel
+  matrix and REs with up to 8 bursts in flight, writes LLRs and a status block per group,
+  and completes a job only after the write response of its last status block. Read and
+  write error responses end in BUS_ERROR groups and jobs, a failed descriptor read halts
+  the ring, and an abort flushes the reads of the aborted job.
+- QPSK, 16-QAM and 64-QAM; groups of 1 to 4 RBs (handset) or 2 to 4 RBs (CPE).
 - Per-group shared exponent from the largest channel component and sigma, input and
   received-sample saturation counts.
 - Sorted MMSE-extended QRD on pipelined CORDIC lanes, one micro-rotation per stage.
@@ -40,41 +49,45 @@ ASAP7.
 - Four descriptor slots, descriptor validation with placeholders, in-order completion
   records, packet matching by job ID with resync, abort by job ID of a queued, started or
   running job, fault capture and per-code counters.
+- Arrays above 4,096 bits on the ASAP7 fakeram and fakeregfile macros through the RAM
+  wrappers, with simulation models of the macros in `dv/macros`.
 - Register header for software in `sw/pmd_regs.h`.
 
 The arithmetic is bit-true to `doc/algorithm.rst`, and the RTL's LLRs equal the NumPy
-fixed-point model's in `dv/model`.
+fixed-point model's in `dv/model` in both builds.
 
 ## Documents
 
 | Document | Contents |
 | --- | --- |
-| `doc/interface.rst` | Ports, packets, LLR stream, descriptor, registers, faults, resets |
+| `doc/interface.rst` | Ports, packets, LLR stream, descriptor, registers, faults, resets, CPE DMA |
 | `doc/algorithm.rst` | Bit-true arithmetic of every unit |
-| `doc/design.rst` | Microarchitecture, latencies and RE-path rules |
+| `doc/design.rst` | Microarchitecture, latencies, storage, DMA, area by unit |
 | `doc/design_review.rst` | Review findings with their fixes and covering tests |
 | `doc/verification.rst` | Test plan, what each test checks, proofs and mutants |
 
 ## Building and testing
 
-You need Verilator 5, Yosys with the slang frontend, slang, SymbiYosys, Verible and
+You need Verilator 5, Yosys with the slang frontend, slang, SymbiYosys, eqy, Verible and
 Python 3.11 with the packages in `dv/requirements.txt`. The OpenROAD flow scripts with
 ASAP7 (`$FLOW_HOME`) are needed for synthesis and layout only.
 
 | Command | What it runs |
 | --- | --- |
 | `make test` | Unit, top-level and model tests (pytest, cocotb on Verilator) |
-| `make lint` | Verible format check, Verilator `-Wall` and slang on `rtl/pmd_hs.f` |
-| `make elab` | Yosys elaboration: latches, loops, undriven and multiply driven nets |
+| `make lint` | Verible format check, Verilator `-Wall` and slang on `rtl/pmd_hs.f` and `rtl/pmd_cpe.f` |
+| `make elab` | Yosys elaboration of both tops: latches, loops, undriven and multiply driven nets |
 | `make formal` | SymbiYosys proofs in `dv/formal` |
-| `make mutants` | The mutant table in `dv/mutants` against each unit's test (known issue 7) |
-| `make coverage` | `make test` with line and branch coverage |
+| `make coverage` | `make test` with line, branch and cover-point coverage, failing below 90 % |
+| `make mutants` | The mutant table in `dv/mutants` against each row's test, and the equivalence proofs |
 | `make accuracy` | Uncoded BER of the fixed-point model against the float64 model |
-| `make synth SYNTH_TOP=...` | OpenROAD flow synthesis at 425 MHz on ASAP7 |
+| `make synth SYNTH_TOP=...` | OpenROAD flow synthesis at 425 MHz on ASAP7, with a per-unit area report |
+| `make unit-bits SYNTH_TOP=...` | Bits in flops, adders, multipliers and macros per unit of a top |
 | `make pnr SYNTH_TOP=...` | OpenROAD flow through routing |
 
-`bash .ci/run` installs the Python packages and runs `make lint`, `make elab`,
-`make formal` and `make test`.
+The test command is `make test`. `bash .ci/run` installs the Python packages and runs
+`make lint`, `make elab`, `make coverage` (which runs `make test`), `make mutants` and
+`make formal`.
 
 ## Measured results
 
@@ -82,99 +95,144 @@ Each figure names the command that measured it. Targets are the requirements'.
 
 | Quantity | Target | Measured | Measured by |
 | --- | --- | --- | --- |
-| RE rate, LMMSE, 4 layers, 12-RE groups, 64-QAM and QPSK | 4 cycles per RE | 4.000 | `make test` (`test_top_hs[throughput_64qam]`, `[throughput_qpsk]`) |
-| RE rate, K-best K=8, 64-QAM | 4 cycles per RE | 4.000 | `make test` (`test_top_hs[throughput_kbest8]`) |
-| RE rate, K-best K=16, 16-QAM | 8 cycles per RE | 8.000 | `make test` (`test_top_hs[throughput_kbest16]`) |
-| RE rate of an LMMSE job straight after a K=16 job | 4 cycles per RE | 4 or less (asserted) | `make test` (`test_top_hs[throughput_kbest16_then_lmmse]`) |
-| LLRs of `pmd_top_hs` against the fixed-point model | equal | equal in every top-level case | `make test` (`test_top_hs`) |
-| LLR scale of the fixed-point model against float max-log, 4x4 16-QAM | slope 1 | 1.003 (LMMSE), 0.999 (K-best) | `make test` (`test_llr_scale`) |
+| Handset RE rate, LMMSE, 4 layers, 12-RE groups, 64-QAM and QPSK | 4 cycles per RE | 4.000 | `make test` (`test_top_hs[throughput_64qam]`, `[throughput_qpsk]`) |
+| Handset RE rate, K-best K=8, 64-QAM | 4 cycles per RE | 4.000 | `make test` (`test_top_hs[throughput_kbest8]`) |
+| Handset RE rate, K-best K=16, 16-QAM | 8 cycles per RE | 8.000 | `make test` (`test_top_hs[throughput_kbest16]`) |
+| Handset RE rate of an LMMSE job straight after a K=16 job | 4 cycles per RE | 4 or less (asserted) | `make test` (`test_top_hs[throughput_kbest16_then_lmmse]`) |
+| CPE RE rate, LMMSE, 8 layers, 64-QAM, 2-RB groups, read latency 64 | 8 cycles per RE | 8.000 | `make test` (`test_top_cpe[throughput_lmmse]`) |
+| CPE RE rate, K-best K=8, same job | 8 cycles per RE | 7.994 | `make test` (`test_top_cpe[throughput_kbest8]`) |
+| CPE RE rate, K-best K=16, same job | 16 cycles per RE | 15.983 | `make test` (`test_top_cpe[throughput_kbest16]`) |
+| LLRs and status of both tops against the fixed-point model | equal | equal in every top-level case | `make test` (`test_top_hs`, `test_top_cpe`) |
+| LLR scale of the fixed-point model against float max-log, 4x4, every modulation, both detectors | slope 1 | 0.999 to 1.003 | `make test` (`test_llr_scale`) |
 | BER gap to float64 max-log at 1e-3, 4x4, 3 modulations, 2 detectors, 3 channels | 0.3 dB | -0.07 to +0.07 dB | `make accuracy ACCURACY_ARGS="--build hs"` |
 | The same for the 8x8 model | 0.3 dB | -0.05 to +0.19 dB | `make accuracy ACCURACY_ARGS="--build cpe --no-ml"` |
-| Fault capture after the faulty input, worst case measured | 2,000 cycles | 1,219 | `make test` (`test_top_hs[fault_capture_latency]`) |
-| Fault capture of one y overflow in the last RE of a K=16 job of 4-RB groups | 2,000 cycles | 14 (handset), 121 (CPE) | `make test` (`test_top_hs[fault_capture_y_overflow]`, `test_top_cpe[fault_capture_y_overflow]`) |
+| Fault capture after the faulty input, handset, worst case measured | 2,000 cycles | 571 | `make test` (`test_top_hs[fault_capture_latency]`) |
+| Capture of a received-sample overflow in the last RE, K=16, 4-RB groups, handset / CPE | 2,000 cycles | 14 / 121 | `make test` (`test_top_hs[fault_capture_y_overflow]`, `test_top_cpe[fault_capture_y_overflow]`) |
+| Capture of read BUS_ERROR, write BUS_ERROR and RING_FETCH after the error response | 2,000 cycles | 4 / 3 / 9 | `make test` (`test_top_cpe[fault_capture_latency]`) |
 | QRD initiation interval, handset / CPE | 48 / 192 cycles | 40 / 144 | `make test` (`test_qrd`) |
+| DMA read side, cycles per 8-layer 2-RB group at read latency 64 / 128 | 192 | 97 / 124 | `make test` (`test_dma_read[sustained_rate]`) |
 | Job queue neither loses nor duplicates a completion | proof | proved (k-induction) | `make formal` |
-| CPE DMA retires every written group once, in order, and routes and frames every read | proof | proved (k-induction) | `make formal` |
-| Setup slack at 425 MHz, slow corner, after synthesis | 0 ps or more | see below | `make synth` |
+| DMA write engine retires every group once and in order, read engine routes every beat to its stream | proof | proved (k-induction) | `make formal` |
+| Line and branch coverage of `rtl/` | 90 % | COVERAGE_FIGURES | `make coverage` |
+| Mutants killed or proved equivalent | all but two waived | MUTANT_FIGURES | `make mutants` |
 
-Synthesis of single units through their test wrappers, before placement:
+Synthesis of single units through their test wrappers, before placement, at the slow
+corner on data pins. The first five rows were measured before the arrays moved to macros
+and have not been rerun.
 
-| Unit (handset parameters) | Cells | Worst setup slack | Command |
+| Unit | Cells | Worst setup slack | Command |
 | --- | --- | --- | --- |
-| `pmd_select` | 10k | +366 ps | `make synth SYNTH_TOP=pmd_select_tb` |
-| `pmd_rinv` | 96k | +385 ps | `make synth SYNTH_TOP=pmd_rinv_tb` |
-| `pmd_mve` | 73k | +542 ps | `make synth SYNTH_TOP=pmd_mve_tb` |
-| `pmd_kbest_level` (one of eight levels) | 160k | +568 ps | `make synth SYNTH_TOP=pmd_kbest_level` |
-| `pmd_qrd` | 483k | +487 ps | `make synth SYNTH_TOP=pmd_qrd_tb SYNTH_MEMORY_MAX_BITS=8192` |
+| `pmd_select` (handset) | 10k | +366 ps | `make synth SYNTH_TOP=pmd_select_tb` |
+| `pmd_rinv` (handset) | 96k | +385 ps | `make synth SYNTH_TOP=pmd_rinv_tb` |
+| `pmd_mve` (handset) | 73k | +542 ps | `make synth SYNTH_TOP=pmd_mve_tb` |
+| `pmd_kbest_level` (one of eight handset levels) | 160k | +568 ps | `make synth SYNTH_TOP=pmd_kbest_level` |
+| `pmd_qrd` (handset) | 483k | +487 ps | `make synth SYNTH_TOP=pmd_qrd_tb SYNTH_MEMORY_MAX_BITS=8192` |
 | `pmd_ram_1r1w`, 512 x 64 on four fakeregfile 128x64 | 515 | +1,346 ps | `make synth SYNTH_TOP=pmd_ram_1r1w SYNTH_PARAMS="DEPTH 512 WIDTH 64"` |
 | `pmd_ram_1r1w`, 32 x 159 on four fakeregfile 32x46 | 6 | +1,429 ps | `make synth SYNTH_TOP=pmd_ram_1r1w SYNTH_PARAMS="DEPTH 32 WIDTH 159"` |
+DMA_SYNTH_ROWS
 
-Layout of one unit through the stock flow, with the same configuration and constraints:
+Layout through the stock flow, with the same configuration and constraints:
 
 | Unit | Cells | Router DRC | Setup slack slow / fast | Hold slack slow / fast | Command |
 | --- | --- | --- | --- | --- | --- |
 | `pmd_select` (handset) | 10k | 0, no unrouted net | +603 / +831 ps | +30 / +52 ps | `make pnr SYNTH_TOP=pmd_select_tb CORE_UTILIZATION=30` |
+| `pmd_regs` and `pmd_job_queue` (handset) | 11.8k | 0, no unrouted net | +151 / +578 ps | +37 / +39 ps | `make pnr SYNTH_TOP=pmd_job_queue_tb CORE_UTILIZATION=30` |
 
-Each run names the unit's sources and its test wrapper in `SYNTH_FILES`. The test
-wrappers have wide flat ports, so the pin count sets the die size of `pmd_select_tb`. The whole handset
-top has not been synthesized or laid out (see the known issues).
+Each run names the unit's sources and its test wrapper in `SYNTH_FILES`, as the unit's
+test lists them. The test wrappers have wide flat ports, so the pin count sets the die
+size. The full design is far above 40,000 cells and is laid out unit by unit.
+
+### Full tops
+
+`make synth` keeps the units as modules (`SYNTH_HIERARCHICAL=1` in `syn/config.mk`) and
+writes the cells, area and macros of each unit to `unit_area.txt` in its build folder.
+Neither top has finished `make synth` (known issue 1), so the cells, area and slack of the
+full tops are not known.
+
+| Top | Cells | Area | Macros | Worst setup slack | Measured by |
+| --- | --- | --- | --- | --- | --- |
+| `pmd_top_hs` | not measured | not measured | 75 | not measured | `make unit-bits SYNTH_TOP=pmd_top_hs` |
+| `pmd_top_cpe` | not measured | not measured | 215 | not measured | `make unit-bits SYNTH_TOP=pmd_top_cpe` |
+
+The per-unit breakdown below was measured by `make unit-bits SYNTH_TOP=pmd_top_hs` and
+`make unit-bits SYNTH_TOP=pmd_top_cpe` on the elaborated netlist that synthesis starts
+from, after the K-best header queue and sorter path cuts. Bits in flops are registers plus
+arrays of 4,096 bits or fewer, which are not put on macros. Memory macros are counted
+apart. The share is of all bits in flops.
+
+| Unit | Handset bits in flops | Adder bits | Multipliers | Macros | Share | CPE bits in flops | Adder bits | Multipliers | Macros | Share |
+| --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: |
+| `pmd_kbest` | 181,425 | 45,626 | 80 | 8 | 65.8 % | 206,365 | 52,233 | 192 | 54 | 44.3 % |
+| `pmd_qrd` | 51,300 | 28,075 | 47 | 28 | 18.6 % | 169,298 | 69,818 | 111 | 104 | 36.3 % |
+| `pmd_rinv` | 10,749 | 2,167 | 33 | 0 | 3.9 % | 27,500 | 3,395 | 33 | 0 | 5.9 % |
+| `pmd_pack` | 7,210 | 814 | 16 | 10 | 2.6 % | 10,055 | 1,154 | 16 | 18 | 2.2 % |
+| `pmd_list_llr` | 7,165 | 3,932 | 6 | 0 | 2.6 % | 8,664 | 6,189 | 6 | 0 | 1.9 % |
+| `pmd_lmmse_llr` | 4,240 | 1,882 | 16 | 5 | 1.5 % | 4,955 | 1,883 | 16 | 9 | 1.1 % |
+| `pmd_mve` | 3,323 | 778 | 16 | 16 | 1.2 % | 7,376 | 1,548 | 32 | 10 | 1.6 % |
+| `pmd_ingest` | 3,144 | 668 | 17 | 0 | 1.1 % | 6,834 | 946 | 25 | 0 | 1.5 % |
+| `pmd_select` | 2,463 | 17 | 0 | 0 | 0.9 % | 9,407 | 17 | 0 | 0 | 2.0 % |
+| `pmd_re_issue` | 1,857 | 307 | 0 | 8 | 0.7 % | 2,239 | 565 | 0 | 16 | 0.5 % |
+| `pmd_regs` | 1,665 | 652 | 0 | 0 | 0.6 % | 1,749 | 652 | 0 | 0 | 0.4 % |
+| `pmd_job_queue` | 1,252 | 82 | 0 | 0 | 0.5 % | 1,252 | 82 | 0 | 0 | 0.3 % |
+| `pmd_dma` |  |  |  |  |  | 10,340 | 879 | 8 | 4 | 2.2 % |
+| Whole top | 275,793 | 85,000 | 231 | 75 | 100 % | 466,034 | 139,361 | 439 | 215 | 100 % |
+
+`doc/design.rst` (Area by unit) explains the largest items and lists the area that no
+throughput figure needs.
 
 ## Known issues
 
 The test suite passes with these items open. Each has its reason.
 
-1. The CPE top (`pmd_top_cpe`) with its AXI4 DMA master (`pmd_dma`) passes `make lint`
-   and `make elab`, but it has no top-level test. The core's CPE paths (read-error groups,
-   the LLR sideband, ring submits and pending status) and the DMA units are tested at unit
-   level only, so review finding DR7 stays open until a CPE top-level test runs.
-2. An abort of a job whose input ingest has partly read is built but not tested at the top
-   level, because the transaction model does not predict which of its groups were read.
-   The ingest bench drives an abort in mid-packet with the CPE flush, and the packer bench
-   ties the abort inputs off. The job queue bench drives an
-   input cut, status in flight and a last status beat that has left the core, but the other
-   abort paths are checked only by the top-level cases and the bound checkers.
-3. Of the units, only `pmd_select` has been laid out (see the results). `make pnr` of
-   `pmd_lmmse_llr_tb` reached detailed routing and was killed when the machine ran out of
-   memory while other builds ran, and no other unit has been tried. `make synth` of the
-   whole handset top has not been run, and neither has the gate-level simulation of a
-   routed netlist. The full design is far above 40,000 cells and must be laid out unit by
-   unit.
-4. Arrays above 4,096 bits are on the ASAP7 fakeram and fakeregfile macros, but the
+1. Neither full top has finished `make synth`. The first handset run stopped in
+   elaboration because the core's job port had no modport, which a kept module boundary
+   needs, and that is fixed. The second run, `make synth SYNTH_TOP=pmd_top_hs` under a
+   14 GB memory limit, was still in ABC technology mapping after about two hours and was
+   stopped at the end of the working session. ABC maps the kept modules one at a time, and
+   by then it had mapped the 16 CORDIC lanes, 13 of the 16 K-best expanders and four small
+   units, so a full handset run takes several hours on this machine. Its resident memory
+   stayed at 5.8 GB. `make synth` of `pmd_top_cpe` was not started. The cells, area and
+   setup slack of the full tops are therefore unknown, and no setup path of a full top has
+   been seen or fixed. `make synth` of `pmd_dma` as a whole was not run: the figures above
+   are of its read side and its write side through their test wrappers.
+2. Layout: only `pmd_select` and the register file with the job queue have been laid out.
+   `make pnr` of `pmd_lmmse_llr_tb` reached detailed routing and was killed when the
+   machine ran out of memory while other builds ran. No macro has been placed, and the
+   gate-level simulation of a routed netlist has not been run.
+3. Arrays above 4,096 bits are on the ASAP7 fakeram and fakeregfile macros, but the
    packer's group fields, the RE issue's context copy and the narrower K-best row stores
    stay in flops because each is 4,096 bits or fewer (see the storage table in
    `doc/design.rst`). The macro models in `dv/macros` return the old word when a read
    meets a write of the same word, a case that the macros' Liberty views do not define.
-   Only `pmd_ram_1r1w` on its own has been synthesized with macros, and no macro has
-   been placed.
-5. Area is far above the review's estimate: one K-best level is 160k cells after synthesis,
-   so the eight handset levels are estimated above one million cells, and the QRD is
-   483k cells with its arrays in flops. These figures were measured before the arrays
-   moved to macros and have not been rerun since.
-6. `make coverage` has not been run, so the 90 % line and branch target is not shown, and
-   coverage is not part of CI.
-7. `make mutants` fails, so it is not part of CI. Of the 30 mutants, 21 are killed by their
-   unit tests and 4 do not build (M16 never finishes elaborating and is waived). Five
-   survive: M01, M20 and M28 write past the end of an array, M07 drives a signal that
-   nothing reads, and M14 changes the MVE's result tag only in cycles without valid.
-   Their equivalence proofs are in `dv/mutants/equivalence`, and none has finished yet.
-8. The accuracy study compares hard decisions only, so it cannot see an error in LLR
-   magnitudes. LLR scale is checked separately, for 4x4 16-QAM only, by
-   `dv/tests/model/test_llr_scale.py`.
+4. Area is far above the review's estimate. Two thirds of the handset's bits in flops are
+   in the K-best levels (see the full-top results). Of the area that `doc/design.rst` lists
+   as having no throughput reason, only the K-best header queues and sorter paths have been
+   cut.
+5. `make synth` keeps the units as modules so that it can report each unit's cells and
+   area. Constants and unused outputs do not cross a kept module boundary, so the logic
+   behind the handset's tied-off CPE inputs stays in the netlist, and the cell count will
+   be somewhat above that of a flat synthesis.
+6. COVERAGE_ISSUE
+7. MUTANT_ISSUE
+8. The accuracy study compares hard decisions only. LLR magnitudes are checked by
+   `test_llr_scale` for the 4x4 model at one SNR per configuration on uncorrelated
+   channels only.
 9. The K-best sorter engine of an RE is implied by the RE issue's intervals and not
    carried in the tag. Only the engine-busy assertion in the K-best checker would see a
    mismatch.
 10. With random initial state the bound checkers can fire at time zero, before reset. The
-    top-level testbench holds reset from time zero.
-11. A table write racing with a group that reads it, and a completion push and pop in one
-    cycle, are not tested at the top level.
-12. `test_top_hs[abort_running]` expects ABORTED for every group whose status beat ends
-    after the abort. If the beat on offer at the abort were an OK status beat, the
-    specification sends it unchanged and the test would fail. The fixed seeds do not hit
-    this case.
-13. An aborted group still passes through the QRD and R inversion before its context is
+    top-level testbenches hold reset from time zero.
+11. An aborted group still passes through the QRD and R inversion before its context is
     released, about 460 cycles in the handset.
-14. `test_top_cpe[abort_flush_channel_packet]`, `[abort_flush_re_packet]` and
-    `[abort_flush_between_groups]` fail. The completion record of a CPE job aborted while
-    read data of its begun packets is outstanding is pushed only after the DMA flush ends,
-    but the Abort section completes the job once its input has ended, which is at the abort.
-    The next job is bit-exact in all three cases, with no PKT_STRAY.
+12. The CPE DMA does not read ahead across jobs, so a job runs below one RE every 8 cycles
+    unless it has enough groups to hide one read latency and the write of its last status
+    block (interface specification, Abort in the CPE). Back-to-back one-group jobs of 8
+    layers, 64-QAM and 2 RBs are the case the design review worked through.
+13. The CPE abort cases (`test_top_cpe[abort_flush_*]`) abort while every packet that the
+    DMA has begun has its header taken by ingest. A header that is offered but not yet
+    taken at the abort, the state that the ingest flush exists for, is reached by
+    `test_ingest` abort_flush at unit level only.
+14. The DMA's AXI rules (valid held until ready, burst limits, the 4 KB rule) are checked
+    in simulation by `pmd_axi_checker` and the CPE port monitor, and not proved. The DMA
+    proofs start in reset and stay out of it, so a reset in mid-traffic is covered by
+    simulation only.
