@@ -387,6 +387,7 @@ LLR output section of the interface specification gives. It has three units that
 a table of four group entries. An entry is opened by a group's first beat and freed when
 the group retires, so at most four groups are between the core and the job queue.
 
+=========================== ============================================================
 Module                      Role
 =========================== ============================================================
 ``pmd_dma_write_pack``      Job table, pairing of LLR beats into 128-bit words, group

@@ -529,41 +529,41 @@ status block.
 Registers
 ---------
 
-========= ================ ====== ================================================================
-Offset    Name             Access Fields
-========= ================ ====== ================================================================
-0x000     ID               RO     0x504D4401
-0x004     BUILD            RO     3:0 NR, 7:4 maximum layers, 10:8 slots, 15:12 log2 of the contexts, 16 CPE
-0x008     CTRL             RW     0 KBEST_CLK_FORCE, 1 RING_ENABLE (CPE)
-0x00C     STATUS           RW     0 SUBMIT_OVERFLOW (sticky, write 1 to clear), 6:4 slots in use (RO),
-                                  12 ingest busy (RO)
-0x010     IRQ_ENABLE       RW     0 COMPLETION, 1 FAULT, 2 RING_HALT, 3 SUBMIT_OVERFLOW
-0x014     IRQ_STATUS       RO     0 COMPLETION (FIFO not empty), 1 FAULT, 2 RING_HALT,
-                                  3 SUBMIT_OVERFLOW
-0x018     IRQ_CLEAR        WO     write 1 clears the sticky causes 1 to 3
-0x020     JOB_WORD0-15     RW     Descriptor staging image, sixteen words at 0x020 to 0x05C
-0x060     JOB_SUBMIT       WO     write with bit 0 set submits the staged descriptor
-0x064     ABORT            WO     7:0 job ID to abort
-0x068     ABORT_STATUS     RO     0 DONE, 1 FOUND, 15:8 job ID
-0x070     COMPLETION       RO     read pops: 0 VALID, 7:4 code, 15:8 job ID, 31:16 bad groups
-0x074     COMPLETION_LEVEL RO     2:0 records in the completion FIFO
-0x080     FAULT_CAPTURE    RW     0 VALID (write 1 to clear), 7:4 code, 15:8 job ID, 31:16 group
-0x0C0     FAULT_COUNT0-15  RW     15:0 count of fault code n at 0x0C0 + 4n, saturating, write clears
-0x100     STAT_GROUPS_LMMSE RO    32-bit count of OK groups detected by LMMSE
-0x104     STAT_GROUPS_KBEST RO    32-bit count of OK groups detected by K-best
-0x108     STAT_RES         RO     32-bit count of REs whose LLRs left the block
-0x10C     STAT_JOBS        RO     32-bit count of completion records pushed
-0x110     STAT_CLEAR       WO     write 1 clears the four statistics counters
-0x200     THRESHOLD        RW     bank b, modulation m, bucket u: byte at 0x200 + 0x20 b + 8 m + u
-0x300     LABEL            RW     bank b, modulation m: axis labels at 0x300 + 0x20 b + 8 m,
-                                  bit map at 0x304 + 0x20 b + 8 m
-0x400     RING_BASE_LO     RW     CPE: 31:6 ring base address bits
-0x404     RING_BASE_HI     RW     CPE: ring base address 63:32
-0x408     RING_SIZE        RW     CPE: 8:0 entries
-0x40C     RING_HEAD        RO     CPE: 8:0 next entry the DMA reads
-0x410     RING_TAIL        RW     CPE: 8:0 next entry firmware fills
-0x414     RING_CTRL        RW     CPE: 0 HALTED (write 1 to clear), 1 BUSY (RO)
-========= ================ ====== ================================================================
+========= ================= ====== ================================================================
+Offset    Name              Access Fields
+========= ================= ====== ================================================================
+0x000     ID                RO     0x504D4401
+0x004     BUILD             RO     3:0 NR, 7:4 maximum layers, 10:8 slots, 15:12 log2 of the contexts, 16 CPE
+0x008     CTRL              RW     0 KBEST_CLK_FORCE, 1 RING_ENABLE (CPE)
+0x00C     STATUS            RW     0 SUBMIT_OVERFLOW (sticky, write 1 to clear), 6:4 slots in use (RO),
+                                   12 ingest busy (RO)
+0x010     IRQ_ENABLE        RW     0 COMPLETION, 1 FAULT, 2 RING_HALT, 3 SUBMIT_OVERFLOW
+0x014     IRQ_STATUS        RO     0 COMPLETION (FIFO not empty), 1 FAULT, 2 RING_HALT,
+                                   3 SUBMIT_OVERFLOW
+0x018     IRQ_CLEAR         WO     write 1 clears the sticky causes 1 to 3
+0x020     JOB_WORD0-15      RW     Descriptor staging image, sixteen words at 0x020 to 0x05C
+0x060     JOB_SUBMIT        WO     write with bit 0 set submits the staged descriptor
+0x064     ABORT             WO     7:0 job ID to abort
+0x068     ABORT_STATUS      RO     0 DONE, 1 FOUND, 15:8 job ID
+0x070     COMPLETION        RO     read pops: 0 VALID, 7:4 code, 15:8 job ID, 31:16 bad groups
+0x074     COMPLETION_LEVEL  RO     2:0 records in the completion FIFO
+0x080     FAULT_CAPTURE     RW     0 VALID (write 1 to clear), 7:4 code, 15:8 job ID, 31:16 group
+0x0C0     FAULT_COUNT0-15   RW     15:0 count of fault code n at 0x0C0 + 4n, saturating, write clears
+0x100     STAT_GROUPS_LMMSE RO     32-bit count of OK groups detected by LMMSE
+0x104     STAT_GROUPS_KBEST RO     32-bit count of OK groups detected by K-best
+0x108     STAT_RES          RO     32-bit count of REs whose LLRs left the block
+0x10C     STAT_JOBS         RO     32-bit count of completion records pushed
+0x110     STAT_CLEAR        WO     write 1 clears the four statistics counters
+0x200     THRESHOLD         RW     bank b, modulation m, bucket u: byte at 0x200 + 0x20 b + 8 m + u
+0x300     LABEL             RW     bank b, modulation m: axis labels at 0x300 + 0x20 b + 8 m,
+                                   bit map at 0x304 + 0x20 b + 8 m
+0x400     RING_BASE_LO      RW     CPE: 31:6 ring base address bits
+0x404     RING_BASE_HI      RW     CPE: ring base address 63:32
+0x408     RING_SIZE         RW     CPE: 8:0 entries
+0x40C     RING_HEAD         RO     CPE: 8:0 next entry the DMA reads
+0x410     RING_TAIL         RW     CPE: 8:0 next entry firmware fills
+0x414     RING_CTRL         RW     CPE: 0 HALTED (write 1 to clear), 1 BUSY (RO)
+========= ================= ====== ================================================================
 
 The CPE ring registers read zero and return ``pslverr`` in the handset.
 
