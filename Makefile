@@ -156,14 +156,14 @@ COVERAGE_MIN := 90
 
 coverage:
 	@$(shell_helpers)
-	rm -f $(BUILD_DIR)/sim/*/coverage.dat
+	rm -f $(BUILD_DIR)/sim/*/coverage*.dat
 	rm -rf $(BUILD_DIR)/coverage
 	mkdir -p $(BUILD_DIR)/coverage
 	status=0
 	export PMD_COVERAGE=1
 	run $(MAKE) --no-print-directory test || status=$$?
 	shopt -s nullglob
-	data=($(BUILD_DIR)/sim/*/coverage.dat)
+	data=($(BUILD_DIR)/sim/*/coverage*.dat)
 	if (( $${#data[@]} == 0 )); then
 	  echo "coverage: FAIL, no coverage data written"
 	  exit 1

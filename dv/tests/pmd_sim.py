@@ -156,7 +156,11 @@ def run(
         f"+verilator+seed+{seed}",
     ]
     if coverage:
-        run_plusargs.append(f"+verilator+coverage+file+{build_dir / 'coverage.dat'}")
+        # One file per run, because the runs of a build would overwrite one another
+        cases = testcase if isinstance(testcase, (list, tuple)) else [testcase or "all"]
+        run_name = "-".join(str(case) for case in cases)
+        run_name = "".join(char if char.isalnum() or char in "-_" else "_" for char in run_name)
+        run_plusargs.append(f"+verilator+coverage+file+{build_dir / f'coverage_{run_name}.dat'}")
     run_plusargs += list(plusargs)
 
     print(f"pmd_sim: building {toplevel} in {build_dir}", flush=True)

@@ -129,7 +129,7 @@ and have not been rerun.
 | `pmd_qrd` (handset) | 483k | +487 ps | `make synth SYNTH_TOP=pmd_qrd_tb SYNTH_MEMORY_MAX_BITS=8192` |
 | `pmd_ram_1r1w`, 512 x 64 on four fakeregfile 128x64 | 515 | +1,346 ps | `make synth SYNTH_TOP=pmd_ram_1r1w SYNTH_PARAMS="DEPTH 512 WIDTH 64"` |
 | `pmd_ram_1r1w`, 32 x 159 on four fakeregfile 32x46 | 6 | +1,429 ps | `make synth SYNTH_TOP=pmd_ram_1r1w SYNTH_PARAMS="DEPTH 32 WIDTH 159"` |
-DMA_SYNTH_ROWS
+| `pmd_dma` read side: ring fetch, read engine, streams, arbiter, fault merge (CPE) | 33,874 and 2 fakeregfile 64x64 | +858 ps | `make synth SYNTH_TOP=pmd_dma_read_tb` |
 
 Layout through the stock flow, with the same configuration and constraints:
 
@@ -193,8 +193,10 @@ The test suite passes with these items open. Each has its reason.
    units, so a full handset run takes several hours on this machine. Its resident memory
    stayed at 5.8 GB. `make synth` of `pmd_top_cpe` was not started. The cells, area and
    setup slack of the full tops are therefore unknown, and no setup path of a full top has
-   been seen or fixed. `make synth` of `pmd_dma` as a whole was not run: the figures above
-   are of its read side and its write side through their test wrappers.
+   been seen or fixed. `make synth` of `pmd_dma` as a whole was not run, and only its read
+   side has been synthesized alone (through `pmd_dma_read_tb`). The write side's test
+   wrapper instantiates the AXI checker, which the synthesis frontend does not elaborate,
+   so `make synth SYNTH_TOP=pmd_dma_write_tb` stops in elaboration.
 2. Layout: only `pmd_select` and the register file with the job queue have been laid out.
    `make pnr` of `pmd_lmmse_llr_tb` reached detailed routing and was killed when the
    machine ran out of memory while other builds ran. No macro has been placed, and the
