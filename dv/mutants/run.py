@@ -113,7 +113,7 @@ def collect(test_file):
 
     A mutant is killed as soon as one test fails, so the handset build runs
     first. The CPE build and the checker probes run only for a survivor
-    without an equivalence proof.
+    that has neither a proof nor a waiver.
     """
     result = subprocess.run([sys.executable, "-m", "pytest", "--collect-only", "-q", "-o", "addopts=",
                              "-p", "no:cacheprovider", test_file], cwd=ROOT, capture_output=True,
@@ -179,19 +179,26 @@ def stateful_partitions(proof):
 
 
 def prove(row, tree, name):
-    """Run the row's eqy proof between the tree and a changed copy; PASS, FAIL or a reason"""
+    """Run the row's eqy proof between the tree and a changed copy
+
+    Returns PASS, FAIL with a counterexample, timed out, or the reason for
+    any other result.
+    """
     work = WORK / f"{name}-eqy"
     shutil.rmtree(work, ignore_errors=True)
     work.mkdir(parents=True)
     (work / "gold").symlink_to(ROOT)
     (work / "gate").symlink_to(tree)
     script = PROOFS / f"{row['id']}.eqy"
+    log = WORK / f"{name}-eqy.log"
     code = run_limited(["eqy", "-f", "-j", str(PROOF_JOBS), "-d", "proof", str(script)], work,
-                       PROOF_SECONDS, WORK / f"{name}-eqy.log")
+                       PROOF_SECONDS, log)
     if code is None:
         return "timed out"
-    if code != 0 or not (work / "proof" / "PASS").exists():
+    if "partitions not equivalent" in log.read_text(errors="replace"):
         return "FAIL"
+    if code != 0 or not (work / "proof" / "PASS").exists():
+        return f"no result (eqy exit {code})"
 
     # The sat strategy misses counterexamples that need register state, so a
     # partition with state must have been proved by sby
@@ -203,45 +210,51 @@ def prove(row, tree, name):
 
 
 def prove_with_control(row, tree, controls):
-    """Prove the mutant equivalent, and check that the same proof fails on its control"""
+    """Prove the mutant equivalent, and show a counterexample for its control
+
+    The control is another edit of the same unit that does change its
+    outputs. A proof that passes the control as well tells nothing, so the
+    control must end in a counterexample. Both run at once.
+    """
     if row["id"] not in controls:
         return "unproved", f"no control in {CONTROLS.relative_to(ROOT)}"
-    result = prove(row, tree, row["id"])
-    if result != "PASS":
-        return "unproved" if result != "timed out" else "timed out", f"proof {result}"
-
     control = copy_tree(f"{row['id']}-control")
     old, new = controls[row["id"]]
     if apply(control, row, old, new) is None:
         return "unproved", "the control's line is gone"
-    result = prove(row, control, f"{row['id']}-control")
+    with concurrent.futures.ThreadPoolExecutor(max_workers=2) as pool:
+        mutant_run = pool.submit(prove, row, tree, row["id"])
+        control_run = pool.submit(prove, row, control, f"{row['id']}-control")
+        result, control_result = mutant_run.result(), control_run.result()
     shutil.rmtree(control, ignore_errors=True)
-    if result == "timed out":
-        return "timed out", "control proof timed out"
-    if result == "PASS":
-        return "unproved", "the proof also passes its non-equivalent control"
-    return "proved", "proof PASS, control FAIL"
+    detail = f"proof {result}, control {control_result}"
+    if "timed out" in (result, control_result):
+        return "timed out", detail
+    if result == "PASS" and control_result == "FAIL":
+        return "proved", detail
+    return "unproved", detail
 
 
-def run_row(row, plans, controls):
+def run_row(row, plans, controls, waived):
     """Apply one mutant to a copy, run its tests, then its proof if it survives"""
     start = time.monotonic()
     try:
-        outcome, detail = judge_row(row, plans, controls)
+        outcome, detail = judge_row(row, plans, controls, waived)
     except Exception as error:
         outcome, detail = "error", f"{type(error).__name__}: {error}"
     return row, outcome, detail, time.monotonic() - start
 
 
-def judge_row(row, plans, controls):
+def judge_row(row, plans, controls, waived):
     tree = copy_tree(row["id"])
     if apply(tree, row, row["old"], row["new"]) is None:
         return "gone", "line not found"
     first, rest = plans[row["test"]]
     has_proof = (PROOFS / f"{row['id']}.eqy").exists()
 
+    # A proof or a waiver decides a handset survivor, so its other tests are skipped
     outcome, detail = run_tests(tree, row, first, "handset")
-    if outcome == "passed" and rest and not has_proof:
+    if outcome == "passed" and rest and not has_proof and not waived:
         outcome, detail = run_tests(tree, row, rest, "CPE and probe")
     if outcome == "passed" and has_proof:
         outcome, detail = prove_with_control(row, tree, controls)
@@ -295,7 +308,11 @@ def main():
     started = time.monotonic()
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_row, row, plans, controls) for row in rows]
+        # Start the rows that end in a proof or a waiver first, because they take longest
+        ordered = sorted(rows, key=lambda row: not ((PROOFS / f"{row['id']}.eqy").exists()
+                                                     or row["id"] in waivers))
+        futures = [pool.submit(run_row, row, plans, controls, row["id"] in waivers)
+                   for row in ordered]
         for future in concurrent.futures.as_completed(futures):
             row, outcome, detail, seconds = future.result()
             results.append((row, outcome, detail))

@@ -18,10 +18,9 @@ opt_expr
 opt_clean
 rename -hide w:* i:* %d o:* %d t:*dff* %co:+[Q] w:* %i %d
 
-# Prove each net, and each array, in one partition
+# Prove each net in one partition. The context tables prove faster entry by entry.
 [collect *]
 group /(.*)/ \1
-group /(.*?)(\[\d+\])+/ /\1(\[\d+\])+/
 
 [strategy sby]
 use sby
