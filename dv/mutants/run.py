@@ -31,10 +31,6 @@ PROOF_JOBS = 2
 # Lines of a pytest log that show a simulation ran and a check failed
 KILL_MARKS = ("cocotb tests failed", "stopped:", "stopped early", "DID NOT RAISE")
 
-# Flip-flops and memories of an RTLIL partition, and the names in a signal
-STATE_CELL = re.compile(r"^  cell \$(\w*dff\w*|ff|\w*latch\w*|mem\w*) ")
-SIGNAL_NAME = re.compile(r"(\\\S+|\$\S+)")
-
 print_lock = threading.Lock()
 
 
@@ -147,37 +143,6 @@ def run_tests(tree, row, nodes, stage):
     return ("killed" if any(mark in text for mark in KILL_MARKS) else "no build"), name
 
 
-def stateful_partitions(proof):
-    """Partitions whose flip-flops hold state that is not a partition output"""
-    found = []
-    for path in sorted((proof / "partitions").glob("*.il")):
-        for module in path.read_text().split("\nmodule ")[1:]:
-            lines = module.splitlines()
-            outputs = set()
-            for line in lines:
-                if line.startswith("  wire ") and " output " in line:
-                    outputs.add(line.split()[-1])
-            shown = set()
-            for line in lines:
-                if line.startswith("  connect "):
-                    names = SIGNAL_NAME.findall(line)
-                    if names and names[0] in outputs:
-                        shown.update(names[1:])
-            state = []
-            in_cell = False
-            for line in lines:
-                if STATE_CELL.match(line):
-                    in_cell = True
-                elif in_cell and line.startswith("    connect \\Q "):
-                    state += SIGNAL_NAME.findall(line[len("    connect \\Q "):])
-                elif line.startswith("  end"):
-                    in_cell = False
-            if any(name not in shown for name in state):
-                found.append(path.stem)
-                break
-    return found
-
-
 def prove(row, tree, name):
     """Run the row's eqy proof between the tree and a changed copy
 
@@ -200,12 +165,11 @@ def prove(row, tree, name):
     if code != 0 or not (work / "proof" / "PASS").exists():
         return f"no result (eqy exit {code})"
 
-    # The sat strategy misses counterexamples that need register state, so a
-    # partition with state must have been proved by sby
-    for partition in stateful_partitions(work / "proof"):
-        strategies = sorted(path.name for path in (work / "proof" / "strategies" / partition).iterdir())
+    # Accept sby results only, because the sat strategy passed a non-equivalent control
+    for partition in sorted((work / "proof" / "strategies").iterdir()):
+        strategies = sorted(path.name for path in partition.iterdir() if path.is_dir())
         if strategies != ["sby"]:
-            return f"partition {partition} holds state but ran {', '.join(strategies)}"
+            return f"partition {partition.name} ran {', '.join(strategies)}"
     return "PASS"
 
 
@@ -292,6 +256,10 @@ def main():
     if len(rows) < ROWS_REQUIRED:
         failed.append(f"{len(rows)} rows, {ROWS_REQUIRED} required")
     if args.only:
+        unknown = sorted(set(args.only) - {row["id"] for row in rows})
+        if unknown:
+            print(f"mutants: FAIL, not in the table: {' '.join(unknown)}")
+            return 1
         rows = [row for row in rows if row["id"] in args.only]
     controls = read_controls()
 
@@ -316,7 +284,8 @@ def main():
         for future in concurrent.futures.as_completed(futures):
             row, outcome, detail, seconds = future.result()
             results.append((row, outcome, detail))
-            say(f"{row['id']:<4} {row['file'][4:] + ':' + row['line']:<28} {row['kind']:<8} "
+            place = f"{pathlib.Path(row['file']).name}:{row['line']}"
+            say(f"{row['id']:<4} {place:<28} {row['kind']:<8} "
                 f"{outcome:<10} {seconds:5.0f}s  {detail}")
 
     # Judge the outcomes
