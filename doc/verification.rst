@@ -111,13 +111,94 @@ The same properties run as concurrent SVA in the bound checker in every simulati
 Mutants
 -------
 
-``dv/mutants/draw.py`` drew 30 lines once with ``shuf`` and a fixed random source, half
-from control logic, and picked each fault from a fixed operator list. The table
-``dv/mutants/mutants.tsv`` was committed before any run. ``make mutants`` applies each
-mutant to a copy of the tree and runs the unit test named in its row. A failing test, an
-assertion or the cycle watchdog kills a mutant, and a mutant that does not build leaves
-the count without being a kill. Waivers go in ``dv/mutants/waivers.tsv`` with a reason,
-two at most.
+The mutant table ``dv/mutants/mutants.tsv`` holds 30 one-line faults in the unit RTL. A
+row gives the file and line, the kind (control or data), the old and the new text, and
+the unit test file that must catch the fault. ``dv/mutants/draw.py`` draws the lines with
+``shuf`` and a fixed random source, half of them from control logic, and takes each fault
+from a fixed operator list. Rows are drawn once and are never redrawn or edited, and the
+table is committed before a new row runs. A row leaves the table only if its mutant does
+not build or its line is gone. It then moves to ``dv/mutants/removed.tsv`` with the
+reason, and a later draw adds its replacement.
+
+``make mutants`` applies each mutant to a copy of the tree, on the line with the row's
+old text that lies nearest its drawn line number, and runs the row's test file on that
+copy. The handset tests run first and stop at the first failure. A survivor that has
+neither a proof nor a waiver then runs the CPE tests and the checker probes of the file.
+One of these kills the mutant:
+
+- a failing cocotb test, including its cycle watchdog;
+- a bound assertion;
+- a checker probe that no longer fires.
+
+Mutants run side by side, one per CPU and at most six (``MUTANTS_ARGS="--jobs 4"`` sets
+fewer). A mutant that does not build, a test run past 900 s and a proof past 600 s each
+fail the run, and none of them counts as a kill.
+
+A handset survivor with an eqy script in ``dv/mutants/equivalence`` must be proved
+equivalent. The script names the reduced parameters it runs at and the reason they are
+enough. Every partition is proved by the sby strategy with ``abc pdr``. The sat strategy
+is not used, because it passed a non-equivalent control. The same script also runs
+against the row's control in ``controls.tsv``, another edit of the unit that does change
+its outputs, and it must end there in a counterexample. A proof that cannot fail on the
+control proves nothing, so the mutant then counts as unproved.
+
+``make mutants`` passes when every row is killed, proved or waived. At most two rows may
+be waived, each with its reason in ``dv/mutants/waivers.tsv``.
+
+Results
+~~~~~~~
+
+======= =========================== ==================================================
+Outcome Mutants                     Means
+======= =========================== ==================================================
+Killed  23 rows                     The first failing test is shown as the run goes
+Proved  M01, M07, M14, M20, M28,    eqy proof passes and its control fails
+        M34
+Waived  M31                         Handset tests pass, reason in ``waivers.tsv``
+======= =========================== ==================================================
+
+======= ================= ============================================= ======================
+Mutant  Unit              Fault                                         Proof parameters
+======= ================= ============================================= ======================
+M01     ``pmd_rinv``      An extra pass of the minimum tree writes an   NR 2, NT_MAX 4
+                          entry that no output reads
+M07     ``pmd_qrd_step``  ``done_valid[0]`` is driven high, and no      NR 2, NT_MAX 2, STEP 0
+                          reader indexes level 0
+M14     ``pmd_mve``       The result tag also loads in cycles without   NR 2, NT_MAX 2
+                          ``out.valid``
+M20     ``pmd_list_llr``  An extra pass of the reset loop writes past   NR 2, NT_MAX 2
+                          the slot arrays
+M28     ``pmd_lmmse_llr`` An extra pass of the scale loop writes past   NR 2, NT_MAX 2
+                          ``s8_product``
+M34     ``pmd_qrd_step``  ``<<<`` in place of ``<<`` on an unsigned     NR 2, NT_MAX 2, STEP 0
+                          operand
+======= ================= ============================================= ======================
+
+``make mutants MUTANTS_ARGS="--jobs 4"`` passed in 18 minutes on the shared 8-core
+machine while other jobs kept its load between 8 and 19. The six proof rows took 3 to 10
+minutes each, proof and control included, which is more than half of the time of all
+rows together. A run with the default six workers on an idle machine has not been timed.
+
+M31 sets ``s1.valid`` of ``pmd_kbest_expand`` in reset. The single beat that follows
+reset carries no start and reaches sorter engines that are idle, so it is dropped. It
+passed the handset and the CPE tests and the checker probes of ``test_kbest``. A proof
+over one K-best level did not finish in CI time, so the row is waived.
+
+Four drawn rows did not build and were moved to ``removed.tsv``: M05 and M11 (Verilator
+width and range errors), M16 (the latency constant wraps, and slang rejects the array
+widths) and M30 (a generate loop past its arrays). M31 to M34 replaced them.
+
+Adding rows
+~~~~~~~~~~~
+
+To draw rows for a unit that has none, name its files and its test, for example::
+
+    dv/mutants/draw.py --count 6 --files rtl/pmd_dma*.sv --test dv/tests/unit/test_dma.py
+
+The new rows take the next free IDs after both tables, half of them control lines, and
+no line of a kept or removed row is drawn again. The existing rows are not touched.
+Commit the table before you run the new rows with ``make mutants MUTANTS_ARGS="--only
+M35 M36"``, then add a killing test, a proof or a waiver for each survivor.
 
 Coverage
 --------

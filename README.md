@@ -64,14 +64,14 @@ ASAP7 (`$FLOW_HOME`) are needed for synthesis and layout only.
 | `make lint` | Verible format check, Verilator `-Wall` and slang on `rtl/pmd_hs.f` |
 | `make elab` | Yosys elaboration: latches, loops, undriven and multiply driven nets |
 | `make formal` | SymbiYosys proofs in `dv/formal` |
-| `make mutants` | The mutant table in `dv/mutants` against each unit's test (known issue 7) |
+| `make mutants` | The mutant table in `dv/mutants`, each fault against its unit test and each survivor against its eqy proof |
 | `make coverage` | `make test` with line and branch coverage |
 | `make accuracy` | Uncoded BER of the fixed-point model against the float64 model |
 | `make synth SYNTH_TOP=...` | OpenROAD flow synthesis at 425 MHz on ASAP7 |
 | `make pnr SYNTH_TOP=...` | OpenROAD flow through routing |
 
 `bash .ci/run` installs the Python packages and runs `make lint`, `make elab`,
-`make formal` and `make test`.
+`make formal`, `make test` and `make mutants`.
 
 ## Measured results
 
@@ -90,6 +90,7 @@ Each figure names the command that measured it. Targets are the requirements'.
 | Fault capture after the faulty input, worst case measured | 2,000 cycles | 1,219 | `make test` (`test_top_hs[fault_capture_latency]`) |
 | QRD initiation interval, handset / CPE | 48 / 192 cycles | 40 / 144 | `make test` (`test_qrd`) |
 | Job queue neither loses nor duplicates a completion | proof | proved (k-induction) | `make formal` |
+| Mutants killed or proved equivalent | 30, at most 2 waived | 23 killed, 6 proved, 1 waived | `make mutants` |
 | Setup slack at 425 MHz, slow corner, after synthesis | 0 ps or more | see below | `make synth` |
 
 Synthesis of single units through their test wrappers, before placement:
@@ -137,11 +138,12 @@ The test suite passes with these items open. Each has its reason.
    483k cells with its arrays in flops.
 6. `make coverage` has not been run, so the 90 % line and branch target is not shown, and
    coverage is not part of CI.
-7. `make mutants` fails, so it is not part of CI. Of the 30 mutants, 21 are killed by their
-   unit tests and 4 do not build (M16 never finishes elaborating and is waived). Five
-   survive: M01, M20 and M28 write past the end of an array, M07 drives a signal that
-   nothing reads, and M14 changes the MVE's result tag only in cycles without valid.
-   Their equivalence proofs are in `dv/mutants/equivalence`, and none has finished yet.
+7. Six of the 30 mutants are proved equivalent by eqy at reduced array sizes, not at the
+   shipped sizes. Each proof file gives its sizes and why they are enough. M31 is waived,
+   because its extra pipeline beat after reset is dropped by idle sorters and a proof over
+   a whole K-best level does not finish in CI time. A waived or proved mutant runs the
+   handset tests only. `make mutants` took 18 minutes with four workers on the shared
+   machine, and it has not been timed with six workers on an idle one.
 8. The accuracy study compares hard decisions only, so it cannot see an error in LLR
    magnitudes. LLR scale is checked separately, for 4x4 16-QAM only, by
    `dv/tests/model/test_llr_scale.py`.
