@@ -470,5 +470,22 @@ M35 M36"``, then add a killing test, a proof or a waiver for each survivor.
 Coverage
 --------
 
-``make coverage`` reruns the tests with Verilator line and user coverage, reports line
-and branch totals over ``rtl/`` and the checkers' cover points, and fails below 90 %.
+``make coverage`` runs ``make test`` with Verilator line and user coverage, writes one
+coverage file per simulation run, merges them, reports the line and branch totals over
+``rtl/`` and the checkers' cover points, and fails when lines or branches are below 90 %.
+CI runs it in place of a plain ``make test``. The cover points are reported but not
+checked against a target.
+
+================================================ ============ ============================
+Measure                                          Result       Run
+================================================ ============ ============================
+Lines of ``rtl/``                                93.0 %       ``make coverage`` (CI)
+Branches of ``rtl/``                             91.5 %       ``make coverage`` (CI)
+Checker cover points hit                         102 of 245   ``make coverage`` (CI)
+================================================ ============ ============================
+
+These figures were measured while every run of a build still wrote the same coverage
+file, so each build kept only its last run's counts. They are therefore lower bounds, and
+the cover points in particular are undercounted: the collision cover points of the
+handset top, which the ``meet_*`` cases check cycle by cycle, read zero there. The
+per-run files have not been measured yet.

@@ -113,7 +113,7 @@ Each figure names the command that measured it. Targets are the requirements'.
 | DMA read side, cycles per 8-layer 2-RB group at read latency 64 / 128 | 192 | 97 / 124 | `make test` (`test_dma_read[sustained_rate]`) |
 | Job queue neither loses nor duplicates a completion | proof | proved (k-induction) | `make formal` |
 | DMA write engine retires every group once and in order, read engine routes every beat to its stream | proof | proved (k-induction) | `make formal` |
-| Line and branch coverage of `rtl/` | 90 % | COVERAGE_FIGURES | `make coverage` |
+| Line and branch coverage of `rtl/` | 90 % | 93.0 % lines, 91.5 % branches (lower bounds, known issue 6) | `make coverage` |
 | Mutants killed or proved equivalent | all but two waived | MUTANT_FIGURES | `make mutants` |
 
 Synthesis of single units through their test wrappers, before placement, at the slow
@@ -129,7 +129,7 @@ and have not been rerun.
 | `pmd_qrd` (handset) | 483k | +487 ps | `make synth SYNTH_TOP=pmd_qrd_tb SYNTH_MEMORY_MAX_BITS=8192` |
 | `pmd_ram_1r1w`, 512 x 64 on four fakeregfile 128x64 | 515 | +1,346 ps | `make synth SYNTH_TOP=pmd_ram_1r1w SYNTH_PARAMS="DEPTH 512 WIDTH 64"` |
 | `pmd_ram_1r1w`, 32 x 159 on four fakeregfile 32x46 | 6 | +1,429 ps | `make synth SYNTH_TOP=pmd_ram_1r1w SYNTH_PARAMS="DEPTH 32 WIDTH 159"` |
-| `pmd_dma` read side: ring fetch, read engine, streams, arbiter, fault merge (CPE) | 33,874 and 2 fakeregfile 64x64 | +858 ps | `make synth SYNTH_TOP=pmd_dma_read_tb` |
+| `pmd_dma` (CPE), through `syn/pmd_dma_syn.sv` | 52,812 and 4 fakeregfile 64x64, 8,435 um^2 | +464 ps | `make synth SYNTH_TOP=pmd_dma_syn` |
 
 Layout through the stock flow, with the same configuration and constraints:
 
@@ -139,7 +139,9 @@ Layout through the stock flow, with the same configuration and constraints:
 | `pmd_regs` and `pmd_job_queue` (handset) | 11.8k | 0, no unrouted net | +151 / +578 ps | +37 / +39 ps | `make pnr SYNTH_TOP=pmd_job_queue_tb CORE_UTILIZATION=30` |
 
 Each run names the unit's sources and its test wrapper in `SYNTH_FILES`, as the unit's
-test lists them. The test wrappers have wide flat ports, so the pin count sets the die
+test lists them. `pmd_dma` has interface ports, so it is synthesized through a flat-port
+wrapper in `syn/`, with the DMA files of `rtl/pmd_cpe.f` and the package and interfaces
+they use. The test wrappers have wide flat ports, so the pin count sets the die
 size. The full design is far above 40,000 cells and is laid out unit by unit.
 
 ### Full tops
@@ -193,10 +195,7 @@ The test suite passes with these items open. Each has its reason.
    units, so a full handset run takes several hours on this machine. Its resident memory
    stayed at 5.8 GB. `make synth` of `pmd_top_cpe` was not started. The cells, area and
    setup slack of the full tops are therefore unknown, and no setup path of a full top has
-   been seen or fixed. `make synth` of `pmd_dma` as a whole was not run, and only its read
-   side has been synthesized alone (through `pmd_dma_read_tb`). The write side's test
-   wrapper instantiates the AXI checker, which the synthesis frontend does not elaborate,
-   so `make synth SYNTH_TOP=pmd_dma_write_tb` stops in elaboration.
+   been seen or fixed.
 2. Layout: only `pmd_select` and the register file with the job queue have been laid out.
    `make pnr` of `pmd_lmmse_llr_tb` reached detailed routing and was killed when the
    machine ran out of memory while other builds ran. No macro has been placed, and the
@@ -214,7 +213,14 @@ The test suite passes with these items open. Each has its reason.
    area. Constants and unused outputs do not cross a kept module boundary, so the logic
    behind the handset's tied-off CPE inputs stays in the netlist, and the cell count will
    be somewhat above that of a flat synthesis.
-6. COVERAGE_ISSUE
+6. Coverage was measured while every simulation run of a build wrote the same coverage
+   file, so each build kept only its last run's counts. The figures (93.0 % of lines,
+   91.5 % of branches, 102 of 245 checker cover points) are lower bounds. Runs now write
+   one file each, which has not been measured yet. The cover points are reported but not
+   checked against a target, and 27 cover statements read zero in that run, among them the
+   handset collision cover points (hit by the `meet_*` cases, which check them cycle by
+   cycle), the AXI master's stall and full-outstanding points, and the DMA fault merge
+   taking faults from both sides in one cycle.
 7. MUTANT_ISSUE
 8. The accuracy study compares hard decisions only. LLR magnitudes are checked by
    `test_llr_scale` for the 4x4 model at one SNR per configuration on uncorrelated
