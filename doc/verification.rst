@@ -418,7 +418,7 @@ Results
 ======= =========================== ==================================================
 Outcome Mutants                     Means
 ======= =========================== ==================================================
-Killed  23 rows                     The first failing test is shown as the run goes
+Killed  29 rows                     The first failing test is shown as the run goes
 Proved  M01, M07, M14, M20, M28,    eqy proof passes and its control fails
         M34
 Waived  M31                         Handset tests pass, reason in ``waivers.tsv``
@@ -441,10 +441,11 @@ M34     ``pmd_qrd_step``  ``<<<`` in place of ``<<`` on an unsigned     NR 2, NT
                           operand
 ======= ================= ============================================= ======================
 
-``make mutants MUTANTS_ARGS="--jobs 4"`` passed in 18 minutes on the shared 8-core
-machine while other jobs kept its load between 8 and 19. The six proof rows took 3 to 10
-minutes each, proof and control included, which is more than half of the time of all
-rows together. A run with the default six workers on an idle machine has not been timed.
+The table holds 36 rows: the 30 rows of the core units and six rows drawn from the DMA
+units, which run against ``test_dma_read`` and ``test_dma_write``. ``make mutants`` with
+the default six workers ran the 36 rows in 11 minutes on the shared 8-core machine, with
+M40 failing to build, and M42, drawn in its place, was then run alone and killed. The six
+proof rows take 2 to 7 minutes each, proof and control included.
 
 M31 sets ``s1.valid`` of ``pmd_kbest_expand`` in reset. The single beat that follows
 reset carries no start and reaches sorter engines that are idle, so it is dropped. It
@@ -453,7 +454,10 @@ over one K-best level did not finish in CI time, so the row is waived.
 
 Four drawn rows did not build and were moved to ``removed.tsv``: M05 and M11 (Verilator
 width and range errors), M16 (the latency constant wraps, and slang rejects the array
-widths) and M30 (a generate loop past its arrays). M31 to M34 replaced them.
+widths) and M30 (a generate loop past its arrays). M31 to M34 replaced them. M02 left the
+table because its line is gone (the RE issue no longer raises faults) and M41 replaced
+it. Of the DMA rows M35 to M40, M40 did not build (a Verilator width warning) and M42
+replaced it.
 
 Adding rows
 ~~~~~~~~~~~

@@ -114,7 +114,7 @@ Each figure names the command that measured it. Targets are the requirements'.
 | Job queue neither loses nor duplicates a completion | proof | proved (k-induction) | `make formal` |
 | DMA write engine retires every group once and in order, read engine routes every beat to its stream | proof | proved (k-induction) | `make formal` |
 | Line and branch coverage of `rtl/` | 90 % | 93.0 % lines, 91.5 % branches (lower bounds, known issue 6) | `make coverage` |
-| Mutants killed or proved equivalent | all but two waived | MUTANT_FIGURES | `make mutants` |
+| Mutants killed or proved equivalent, 36 rows (30 core, 6 DMA) | at most 2 waived | 29 killed, 6 proved, 1 waived | `make mutants` |
 
 Synthesis of single units through their test wrappers, before placement, at the slow
 corner on data pins. The first five rows were measured before the arrays moved to macros
@@ -221,7 +221,11 @@ The test suite passes with these items open. Each has its reason.
    handset collision cover points (hit by the `meet_*` cases, which check them cycle by
    cycle), the AXI master's stall and full-outstanding points, and the DMA fault merge
    taking faults from both sides in one cycle.
-7. MUTANT_ISSUE
+7. Six mutants are proved equivalent by eqy at reduced array sizes (NR 2 and NT_MAX 2 or
+   4), not at the shipped sizes. Each proof file gives its sizes and why they are enough.
+   M31 is waived, because its extra pipeline beat after reset is dropped by idle sorters
+   and a proof over a whole K-best level does not finish in CI time. A waived or proved
+   mutant runs the handset tests only.
 8. The accuracy study compares hard decisions only. LLR magnitudes are checked by
    `test_llr_scale` for the 4x4 model at one SNR per configuration on uncorrelated
    channels only.
