@@ -189,8 +189,8 @@ The test suite passes with these items open. Each has its reason.
 1. Neither full top has finished `make synth`. The first handset run stopped in
    elaboration because the core's job port had no modport, which a kept module boundary
    needs, and that is fixed. The second run, `make synth SYNTH_TOP=pmd_top_hs` under a
-   14 GB memory limit, was still in ABC technology mapping after about two hours and was
-   stopped at the end of the working session. ABC maps the kept modules one at a time, and
+   14 GB memory limit, was still in ABC technology mapping after 1 hour 50 minutes and
+   was stopped. ABC maps the kept modules one at a time, and
    by then it had mapped the 16 CORDIC lanes, 13 of the 16 K-best expanders and four small
    units, so a full handset run takes several hours on this machine. Its resident memory
    stayed at 5.8 GB. `make synth` of `pmd_top_cpe` was not started. The cells, area and
