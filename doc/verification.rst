@@ -483,13 +483,13 @@ checked against a target.
 ================================================ ============ ============================
 Measure                                          Result       Run
 ================================================ ============ ============================
-Lines of ``rtl/``                                93.0 %       ``make coverage`` (CI)
-Branches of ``rtl/``                             91.5 %       ``make coverage`` (CI)
-Checker cover points hit                         102 of 245   ``make coverage`` (CI)
+Lines of ``rtl/``                                94.4 %       ``make coverage``
+Branches of ``rtl/``                             95.3 %       ``make coverage``
+Checker cover points hit, counted per build      167 of 245   ``make coverage``
 ================================================ ============ ============================
 
-These figures were measured while every run of a build still wrote the same coverage
-file, so each build kept only its last run's counts. They are therefore lower bounds, and
-the cover points in particular are undercounted: the collision cover points of the
-handset top, which the ``meet_*`` cases check cycle by cycle, read zero there. The
-per-run files have not been measured yet.
+A cover point is counted for each checker instance in each build that compiles it, so
+the total counts most cover statements several times. Three cover
+statements were never hit by any build: eight write bursts in flight on the AXI master,
+the DMA fault merge taking a read-side and a write-side fault in one cycle, and the QRD
+holding a group in every one of its slots.

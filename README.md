@@ -113,7 +113,7 @@ Each figure names the command that measured it. Targets are the requirements'.
 | DMA read side, cycles per 8-layer 2-RB group at read latency 64 / 128 | 192 | 97 / 124 | `make test` (`test_dma_read[sustained_rate]`) |
 | Job queue neither loses nor duplicates a completion | proof | proved (k-induction) | `make formal` |
 | DMA write engine retires every group once and in order, read engine routes every beat to its stream | proof | proved (k-induction) | `make formal` |
-| Line and branch coverage of `rtl/` | 90 % | 93.0 % lines, 91.5 % branches (lower bounds, known issue 6) | `make coverage` |
+| Line and branch coverage of `rtl/` | 90 % | 94.4 % lines, 95.3 % branches | `make coverage` |
 | Mutants killed or proved equivalent, 36 rows (30 core, 6 DMA) | at most 2 waived | 29 killed, 6 proved, 1 waived | `make mutants` |
 
 Synthesis of single units through their test wrappers, before placement, at the slow
@@ -213,14 +213,10 @@ The test suite passes with these items open. Each has its reason.
    area. Constants and unused outputs do not cross a kept module boundary, so the logic
    behind the handset's tied-off CPE inputs stays in the netlist, and the cell count will
    be somewhat above that of a flat synthesis.
-6. Coverage was measured while every simulation run of a build wrote the same coverage
-   file, so each build kept only its last run's counts. The figures (93.0 % of lines,
-   91.5 % of branches, 102 of 245 checker cover points) are lower bounds. Runs now write
-   one file each, which has not been measured yet. The cover points are reported but not
-   checked against a target, and 27 cover statements read zero in that run, among them the
-   handset collision cover points (hit by the `meet_*` cases, which check them cycle by
-   cycle), the AXI master's stall and full-outstanding points, and the DMA fault merge
-   taking faults from both sides in one cycle.
+6. The checkers' cover points are reported by `make coverage` but not checked against a
+   target. 167 of 245 were hit, counted per checker instance and build, and three cover statements were never
+   hit by any build: eight write bursts in flight on the AXI master, the DMA fault merge
+   taking faults from both sides in one cycle, and the QRD holding a group in every slot.
 7. Six mutants are proved equivalent by eqy at reduced array sizes (NR 2 and NT_MAX 2 or
    4), not at the shipped sizes. Each proof file gives its sizes and why they are enough.
    M31 is waived, because its extra pipeline beat after reset is dropped by idle sorters
