@@ -253,6 +253,54 @@ class PortRecord:
 # Environment
 
 
+# Group shaping shared by the top-level tests
+
+def seed_of(dut):
+    return cocotb.RANDOM_SEED & 0x7FFFFFFF
+
+
+def model_flags(env, job_id):
+    return [frame["group"].status.flag_names() for frame in env.model.frames if frame["job_id"] == job_id]
+
+
+def with_sigma(sigma):
+    def make(rng, job, groups):
+        job.sigma = sigma
+        return groups
+
+    return make
+
+
+def tiny_sigma(rng, job, groups):
+    # Pick the smallest sigma whose scaled value is non-zero in every group, so that
+    # the extension is present but far below the rank threshold
+    for sigma in range(1, 1 << 12):
+        scaled = [fixed.normalize(h_re, h_im, sigma, job.modulation)["sigma_e"] for h_re, h_im, _, _ in groups]
+        if min(scaled) >= 4:
+            job.sigma = sigma
+            return groups
+    raise AssertionError("no sigma gives a non-zero sigma_e")
+
+
+def then(*makers):
+    def make(rng, job, groups):
+        for maker in makers:
+            groups = maker(rng, job, groups)
+        return groups
+
+    return make
+
+
+def zero_layer(rng, job, groups):
+    out = []
+    for h_re, h_im, y_re, y_im in groups:
+        h_re, h_im = h_re.copy(), h_im.copy()
+        h_re[:, job.layers - 2] = 0
+        h_im[:, job.layers - 2] = 0
+        out.append((h_re, h_im, y_re, y_im))
+    return out
+
+
 class TopEnv:
     def __init__(self, dut, seed, input_busy=0.0, output_busy=0.0):
         self.dut = dut

@@ -10,7 +10,17 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 import pmd_sim
 from pmd_cpe_env import BEAT_BYTES, READ_ID_RING, CpeEnv, IngestProbe, draw_groups
-from pmd_env import cycle_now, overflow_last_re, random_labels
+from pmd_env import (
+    cycle_now,
+    model_flags,
+    overflow_last_re,
+    random_labels,
+    seed_of,
+    then,
+    tiny_sigma,
+    with_sigma,
+    zero_layer,
+)
 from pmd_model import cpe, fixed
 from pmd_model import packets as pk
 
@@ -33,10 +43,6 @@ ABORT_SUMMARY = "job %d aborted: %d groups whole, %d ABORTED, %d never read, %d 
 BUILD_VALUE = cpe.NR | cpe.NT_MAX << 4 | pk.SLOTS << 8 | 5 << 12 | 1 << 16
 
 
-def seed_of(dut):
-    return cocotb.RANDOM_SEED & 0x7FFFFFFF
-
-
 async def start(dut, busy=0.0, read_latency=8, write_latency=4, labels=None, thresholds=None):
     env = CpeEnv(dut, seed_of(dut), busy, read_latency, write_latency)
     await env.reset()
@@ -49,10 +55,6 @@ def descriptor(env, **fields):
     values.update({"group_rbs": 2, "group_count": 2})
     values.update(fields)
     return pk.Descriptor(**values)
-
-
-def model_flags(env, job_id):
-    return [frame["group"].status.flag_names() for frame in env.model.frames if frame["job_id"] == job_id]
 
 
 def job_reads(env, job, after=0):
@@ -225,44 +227,6 @@ def singular(rng, job, groups):
             h_re[:, 3], h_im[:, 3] = -h_im[:, 2], h_re[:, 2]
         if job.layers > 5:
             h_re[:, 5], h_im[:, 5] = -h_re[:, 4], -h_im[:, 4]
-        out.append((h_re, h_im, y_re, y_im))
-    return out
-
-
-def with_sigma(sigma):
-    def make(rng, job, groups):
-        job.sigma = sigma
-        return groups
-
-    return make
-
-
-def tiny_sigma(rng, job, groups):
-    # Pick the smallest sigma whose scaled value is non-zero in every group, so that
-    # the extension is present but far below the rank threshold
-    for sigma in range(1, 1 << 12):
-        scaled = [fixed.normalize(h_re, h_im, sigma, job.modulation)["sigma_e"] for h_re, h_im, _, _ in groups]
-        if min(scaled) >= 4:
-            job.sigma = sigma
-            return groups
-    raise AssertionError("no sigma gives a non-zero sigma_e")
-
-
-def then(*makers):
-    def make(rng, job, groups):
-        for maker in makers:
-            groups = maker(rng, job, groups)
-        return groups
-
-    return make
-
-
-def zero_layer(rng, job, groups):
-    out = []
-    for h_re, h_im, y_re, y_im in groups:
-        h_re, h_im = h_re.copy(), h_im.copy()
-        h_re[:, job.layers - 2] = 0
-        h_im[:, job.layers - 2] = 0
         out.append((h_re, h_im, y_re, y_im))
     return out
 

@@ -11,7 +11,20 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 from cocotbext.axi import AxiStreamFrame
 
 import pmd_sim
-from pmd_env import TopEnv, cycle_now, describe_mismatch, draw_job, overflow_last_re, random_labels
+from pmd_env import (
+    TopEnv,
+    cycle_now,
+    describe_mismatch,
+    draw_job,
+    model_flags,
+    overflow_last_re,
+    random_labels,
+    seed_of,
+    then,
+    tiny_sigma,
+    with_sigma,
+    zero_layer,
+)
 from pmd_model import fixed
 from pmd_model import packets as pk
 
@@ -29,10 +42,6 @@ FORCE_KBEST = fixed.DET_KBEST
 AUTO = fixed.DET_AUTO
 
 
-def seed_of(dut):
-    return cocotb.RANDOM_SEED & 0x7FFFFFFF
-
-
 async def start(dut, input_busy=0.0, output_busy=0.0, labels=None, thresholds=None):
     env = TopEnv(dut, seed_of(dut), input_busy, output_busy)
     await env.reset()
@@ -44,10 +53,6 @@ def descriptor(env, **fields):
     values = {"job_id": env.job_id(), "layers": 4, "modulation": 1, "det_mode": FORCE_LMMSE, "group_count": 2}
     values.update(fields)
     return pk.Descriptor(**values)
-
-
-def model_flags(env, job_id):
-    return [frame["group"].status.flag_names() for frame in env.model.frames if frame["job_id"] == job_id]
 
 
 # Random jobs
@@ -155,34 +160,6 @@ def singular(rng, job, groups):
     return out
 
 
-def with_sigma(sigma):
-    def make(rng, job, groups):
-        job.sigma = sigma
-        return groups
-
-    return make
-
-
-def tiny_sigma(rng, job, groups):
-    # Pick the smallest sigma whose scaled value is non-zero in every group, so that
-    # the extension is present but far below the rank threshold
-    for sigma in range(1, 1 << 12):
-        scaled = [fixed.normalize(h_re, h_im, sigma, job.modulation)["sigma_e"] for h_re, h_im, _, _ in groups]
-        if min(scaled) >= 4:
-            job.sigma = sigma
-            return groups
-    raise AssertionError("no sigma gives a non-zero sigma_e")
-
-
-def then(*makers):
-    def make(rng, job, groups):
-        for maker in makers:
-            groups = maker(rng, job, groups)
-        return groups
-
-    return make
-
-
 @cocotb.test()
 async def singular_channel(dut):
     # The first job is rescued by sigma alone; the second has sigma too small for the rank threshold
@@ -206,16 +183,6 @@ async def sigma_zero(dut):
         ],
         expect_flag="SIGMA_ZERO",
     )
-
-
-def zero_layer(rng, job, groups):
-    out = []
-    for h_re, h_im, y_re, y_im in groups:
-        h_re, h_im = h_re.copy(), h_im.copy()
-        h_re[:, job.layers - 2] = 0
-        h_im[:, job.layers - 2] = 0
-        out.append((h_re, h_im, y_re, y_im))
-    return out
 
 
 @cocotb.test()
