@@ -16,6 +16,9 @@ module pmd_lmmse_llr
   localparam int unsigned LAYER_W = (NT_MAX > 1) ? $clog2(NT_MAX) : 1;
   localparam int unsigned AXES = 2;
   localparam int unsigned STAGES = 10;
+  localparam int unsigned LABEL_STAGE = 2;
+  localparam int unsigned SCALE_STAGE = 6;
+  localparam int unsigned SHIFT_STAGE = 7;
   localparam int unsigned ODD_MULTIPLES = PAM_MAX / 2;
   localparam int unsigned MULTIPLE_W = BETA_W + 3;
   localparam int unsigned LEVEL_FRAC = BETA_FRAC - X_FRAC;
@@ -41,20 +44,25 @@ module pmd_lmmse_llr
   // bit-label table that is not a permutation still gives a bounded LLR.
   localparam logic [DIST_W-1:0] DIST_NONE = '1;
 
+  // Only the low bits of a label nibble and of a bit map nibble are read
+  typedef logic [AXIS_BITS_MAX-1:0] axis_label_t;
+
   typedef struct packed {
-    logic                            last;
-    logic [LAYER_W-1:0]              layer;
-    re_tag_t                         tag;
-    logic [RECIP_Z_W-1:0]            scale;
-    logic signed [SCALE_SHIFT_W-1:0] shift;
-    logic [PAM_MAX-1:0][3:0]         axis_label;
-    logic [Q_MAX-1:0][3:0]           bit_map;
+    logic       axis;
+    logic [1:0] index;
+  } map_entry_t;
+
+  // Fields carried to the last stage
+  typedef struct packed {
+    logic [LAYER_W-1:0]     layer;
+    re_tag_t                tag;
+    map_entry_t [Q_MAX-1:0] bit_map;
   } slot_t;
 
   // Everything a broadcast leaves for one context, in one store word
   typedef struct packed {
-    logic [Q_MAX-1:0][3:0]                bit_map;
-    logic [PAM_MAX-1:0][3:0]              axis_label;
+    map_entry_t [Q_MAX-1:0]               bit_map;
+    axis_label_t [PAM_MAX-1:0]            axis_label;
     logic [NT_MAX-1:0][SCALE_SHIFT_W-1:0] shift;
     logic [NT_MAX-1:0][RECIP_Z_W-1:0]     scale;
     logic [NT_MAX-1:0][BETA_W-1:0]        beta;
@@ -78,9 +86,13 @@ module pmd_lmmse_llr
   logic        [   MULTIPLE_W-1:0] issue_multiple[ODD_MULTIPLES];
   slot_t                           issue_slot;
 
-  // Stage valids and slots
+  // Stage valids, slots and the fields that leave the pipeline early
   logic        [       STAGES-1:0] stage_valid;
   slot_t                           stage_slot    [     1:STAGES];
+  axis_label_t [      PAM_MAX-1:0] stage_label   [1:LABEL_STAGE];
+  logic        [    RECIP_Z_W-1:0] stage_scale   [1:SCALE_STAGE];
+  logic signed [SCALE_SHIFT_W-1:0] stage_shift   [1:SHIFT_STAGE];
+  logic                            stage_last;
 
   // Stage results and the logic in front of each stage register
   logic signed [          X_W-1:0] s1_x          [         AXES];
@@ -131,8 +143,12 @@ module pmd_lmmse_llr
 
   // Store group parameters when the context is ready
   always_comb begin
-    store_write.bit_map    = param.bit_map;
-    store_write.axis_label = param.axis_label;
+    for (int b = 0; b < Q_MAX; b++) begin
+      store_write.bit_map[b] = param.bit_map[b][$bits(map_entry_t)-1:0];
+    end
+    for (int m = 0; m < PAM_MAX; m++) begin
+      store_write.axis_label[m] = param.axis_label[m][AXIS_BITS_MAX-1:0];
+    end
     for (int layer = 0; layer < NT_MAX; layer++) begin
       store_write.shift[layer] = param.scale_shift[layer];
       store_write.scale[layer] = param.scale[layer];
@@ -182,16 +198,12 @@ module pmd_lmmse_llr
     end
   end
 
-  assign issue_slot.last       = 32'(issue_layer) == NT_MAX - 1;
-  assign issue_slot.layer      = issue_layer;
-  assign issue_slot.tag        = hold_tag;
-  assign issue_slot.scale      = store_read.scale[issue_layer];
-  assign issue_slot.shift      = store_read.shift[issue_layer];
-  assign issue_slot.axis_label = store_read.axis_label;
-  assign issue_slot.bit_map    = store_read.bit_map;
+  assign issue_slot.layer   = issue_layer;
+  assign issue_slot.tag     = hold_tag;
+  assign issue_slot.bit_map = store_read.bit_map;
 
   // Form the odd multiples of beta
-  assign issue_beta            = store_read.beta[issue_layer];
+  assign issue_beta         = store_read.beta[issue_layer];
 
   always_comb begin
     for (int k = 0; k < ODD_MULTIPLES; k++) begin
@@ -212,6 +224,22 @@ module pmd_lmmse_llr
     stage_slot[1] <= issue_slot;
     for (int stage = 2; stage <= STAGES; stage++) begin
       stage_slot[stage] <= stage_slot[stage-1];
+    end
+  end
+
+  // Carry labels, scale and shift only to the stage that reads them
+  always_ff @(posedge clk) begin
+    stage_label[1] <= store_read.axis_label;
+    for (int stage = 2; stage <= LABEL_STAGE; stage++) begin
+      stage_label[stage] <= stage_label[stage-1];
+    end
+    stage_scale[1] <= store_read.scale[issue_layer];
+    for (int stage = 2; stage <= SCALE_STAGE; stage++) begin
+      stage_scale[stage] <= stage_scale[stage-1];
+    end
+    stage_shift[1] <= store_read.shift[issue_layer];
+    for (int stage = 2; stage <= SHIFT_STAGE; stage++) begin
+      stage_shift[stage] <= stage_shift[stage-1];
     end
   end
 
@@ -253,7 +281,7 @@ module pmd_lmmse_llr
   // Measure the distance to every level and split the levels by axis bit
   always_comb begin
     logic signed [DIFF_W-1:0] diff;
-    logic [3:0] label;
+    axis_label_t label;
     for (int axis = 0; axis < AXES; axis++) begin
       for (int m = 0; m < PAM_MAX; m++) begin
         diff = DIFF_W'(s2_x[axis]) - DIFF_W'(s2_level[m]);
@@ -261,7 +289,7 @@ module pmd_lmmse_llr
       end
     end
     for (int m = 0; m < PAM_MAX; m++) begin
-      label = stage_slot[2].axis_label[m];
+      label = stage_label[LABEL_STAGE][m];
       for (int t = 0; t < AXIS_BITS_MAX; t++) begin
         member[t][0][m] = s2_in_use[m] && !label[t];
         member[t][1][m] = s2_in_use[m] && label[t];
@@ -341,7 +369,7 @@ module pmd_lmmse_llr
         s7_dr[axis][t] <= DR_W'((s6_d[axis][t] + D_W'(1 << (D_FRAC - 1))) >>> D_FRAC);
       end
     end
-    s7_scale <= stage_slot[6].scale;
+    s7_scale <= stage_scale[SCALE_STAGE];
   end
 
   // Apply the layer scale
@@ -351,7 +379,7 @@ module pmd_lmmse_llr
         s8_product[axis][t] <= PRODUCT_W'(s7_dr[axis][t]) * PRODUCT_W'($signed({1'b0, s7_scale}));
       end
     end
-    s8_shift <= stage_slot[7].shift;
+    s8_shift <= stage_shift[SHIFT_STAGE];
   end
 
   // Add the rounding bit of a right shift. Shift amounts are clamped
@@ -406,27 +434,29 @@ module pmd_lmmse_llr
   // Map axis bits to symbol bits. Bits beyond the modulation, layers beyond
   // the group and an axis bit index of 3 read as zero.
   always_comb begin
-    logic [2:0] entry;
+    map_entry_t entry;
     logic [3:0] layers;
     int unsigned bits;
     layers = ctx_layers[stage_slot[STAGES].tag.ctx];
     bits   = bits_per_symbol(ctx_modulation[stage_slot[STAGES].tag.ctx]);
     for (int b = 0; b < Q_MAX; b++) begin
-      entry = stage_slot[STAGES].bit_map[b][2:0];
-      if (b >= bits || 4'(stage_slot[STAGES].layer) >= layers || entry[1:0] == 2'd3) begin
+      entry = stage_slot[STAGES].bit_map[b];
+      if (b >= bits || 4'(stage_slot[STAGES].layer) >= layers || entry.index == 2'd3) begin
         symbol_llr[b] = '0;
       end else begin
-        symbol_llr[b] = s10_llr[entry[2]][entry[1:0]];
+        symbol_llr[b] = s10_llr[entry.axis][entry.index];
       end
     end
   end
+
+  assign stage_last = 32'(stage_slot[STAGES].layer) == NT_MAX - 1;
 
   // Collect the layers of one RE
   always_ff @(posedge clk) begin
     if (stage_valid[STAGES-1]) begin
       out_llr[stage_slot[STAGES].layer] <= symbol_llr;
     end
-    if (stage_valid[STAGES-1] && stage_slot[STAGES].last) begin
+    if (stage_valid[STAGES-1] && stage_last) begin
       out_tag <= stage_slot[STAGES].tag;
     end
   end
@@ -435,7 +465,7 @@ module pmd_lmmse_llr
     if (!rst_n) begin
       out_valid <= 1'b0;
     end else begin
-      out_valid <= stage_valid[STAGES-1] && stage_slot[STAGES].last;
+      out_valid <= stage_valid[STAGES-1] && stage_last;
     end
   end
 
