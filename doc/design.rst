@@ -125,7 +125,7 @@ layer 0 (``pmd_kbest``)                                                         
 K-best row stores of    2 per     32 x 127, 95, 63   flops                  layers 1 to 4: 6, 5, 5, Entries left of the
 layers 1 and up         layer     (4,064 or fewer)                          4 x fakeregfile 32x46,  diagonal are not kept
                                                                             then flops
-LMMSE group store       1         32 x 220 (7,040)   5 x fakeregfile 32x46  9 x fakeregfile 32x46   Read once per RE
+LMMSE group store       1         32 x 206 (6,592)   5 x fakeregfile 32x46  9 x fakeregfile 32x46   Read once per RE
 (``pmd_lmmse_llr``)
 List LLR label store    1         32 x 80 (2,560)    flops                  flops                   4,096 bits or fewer
 (``pmd_list_llr``)
@@ -284,7 +284,7 @@ K-best unit.
 Where area is spent without a throughput reason
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The following cost area that no throughput figure needs. The first two have been cut, and
+The following cost area that no throughput figure needs. The first three have been cut, and
 the others are open.
 
 * The header queue of a K-best level carried the received values of all eight real
@@ -294,14 +294,20 @@ the others are open.
   a level the coordinates at and below its own are still zero. An engine now keeps only
   the decided coordinates, which saves 6,912 bits in the handset and 13,056 in the CPE.
   The expander pipelines still carry the zeros.
+* The LMMSE LLR pipeline carried the axis labels, the bit map, the scale and the shift of
+  a layer through all ten stages, although the labels are last used in stage 2, the scale
+  in stage 6 and the shift in stage 7. Each of them now goes only as far as the stage that
+  reads it. The last-layer flag is decoded from the layer index at the output instead of
+  being carried, and the pipeline and the group store keep only the bits of a label or
+  bit map nibble that are read (three of four). This saves 431 bits in flops in each
+  build, as measured by ``make unit-bits SYNTH_TOP=pmd_top_hs`` and ``make unit-bits
+  SYNTH_TOP=pmd_top_cpe``. The store word narrows from 220 to 206 bits in the handset and
+  from 384 to 370 in the CPE, which keeps the same number of macros.
 * Modulation and layer count are kept per context in the K-best unit, the list LLR unit,
   the LMMSE LLR unit and the packer, each as its own 32-entry copy of the
   ``pmd_grp_info_if`` broadcast. The K-best unit keeps the zero-layer mask twice, before
   and after the permutation. These copies are small (about 1,000 bits together), but the
   RE tag could carry the few bits that the RE path needs.
-* The LMMSE LLR pipeline carries the axis labels, the bit map, the scale and the shift of
-  a layer through all ten stages, although the labels are last used in stage 2, the scale
-  in stage 6 and the shift in stage 7. About 350 of its 1,080 slot bits are unused.
 * The handset top ties off the read-error mark of the input streams, the ring submit
   path and the DMA fault input, and drops the slot and group index of the LLR sideband.
   A flat synthesis removes the logic behind them, but a synthesis that keeps the units as
