@@ -197,7 +197,8 @@ module pmd_core
   pmd_regs #(
       .NR    (NR),
       .NT_MAX(NT_MAX),
-      .CPE   (CPE)
+      .CPE   (CPE),
+      .DMA   (CPE)
   ) u_regs (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -242,6 +243,7 @@ module pmd_core
       .NR     (NR),
       .NT_MAX (NT_MAX),
       .Y_W    (Y_W),
+      .DMA    (CPE),
       .MIN_RBS(MIN_RBS)
   ) u_ingest (
       .clk        (clk),
@@ -382,7 +384,8 @@ module pmd_core
 
   // Output packer
   pmd_pack #(
-      .NT_MAX(NT_MAX)
+      .NT_MAX(NT_MAX),
+      .DMA   (CPE)
   ) u_pack (
       .clk        (clk),
       .rst_n      (rst_n),

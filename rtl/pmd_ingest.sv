@@ -4,6 +4,7 @@ module pmd_ingest #(
     parameter int unsigned NR = 4,
     parameter int unsigned NT_MAX = 4,
     parameter int unsigned Y_W = 21,
+    parameter bit DMA = 1'b0,
     // Group sizes are checked by the job queue, so ingest has no use for the minimum
     /* verilator lint_off UNUSEDPARAM */
     parameter int unsigned MIN_RBS = 1
@@ -72,7 +73,6 @@ module pmd_ingest #(
   logic                            abort_cut;
   logic                            ending;
   logic                            end_done;
-  logic                            flush_seen;
   logic                            flushing;
 
   // Current group
@@ -152,7 +152,9 @@ module pmd_ingest #(
     return count;
   endfunction
 
-  pmd_ingest_skid u_ch_skid (
+  pmd_ingest_skid #(
+      .KEEP_USER(DMA)
+  ) u_ch_skid (
       .clk       (clk),
       .rst_n     (rst_n),
       .stream    (ch),
@@ -163,7 +165,9 @@ module pmd_ingest #(
       .pop       (ch_pop)
   );
 
-  pmd_ingest_skid u_re_skid (
+  pmd_ingest_skid #(
+      .KEEP_USER(DMA)
+  ) u_re_skid (
       .clk       (clk),
       .rst_n     (rst_n),
       .stream    (re),
@@ -277,18 +281,27 @@ module pmd_ingest #(
   assign abort_cut = abort_hit && group_open && !close;
 
   // Drop every beat while the DMA flushes an aborted job, and then empty the input buffers
-  // The DMA offers nothing more once its flush has ended, so the buffers only drain. The
-  // handset ties busy low, which leaves its input buffers to the stray rules.
-  assign flushing = ending && (flush.busy || flush_seen);
-  assign end_done = ending && record_ready && !flush.busy &&
-      !(flush_seen && (ch_head_valid || re_head_valid));
+  // The DMA offers nothing more once its flush has ended, so the buffers only drain. Without
+  // a DMA there is nothing to flush, which leaves the input buffers to the stray rules.
+  if (DMA) begin : g_flush
+    logic flush_seen;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || end_done) begin
-      flush_seen <= 1'b0;
-    end else if (ending && flush.busy) begin
-      flush_seen <= 1'b1;
+    assign flushing = ending && (flush.busy || flush_seen);
+    assign end_done = ending && record_ready && !flush.busy &&
+        !(flush_seen && (ch_head_valid || re_head_valid));
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || end_done) begin
+        flush_seen <= 1'b0;
+      end else if (ending && flush.busy) begin
+        flush_seen <= 1'b1;
+      end
     end
+  end else begin : g_no_flush
+    logic unused_flush;
+    assign unused_flush = flush.busy;
+    assign flushing     = 1'b0;
+    assign end_done     = ending && record_ready;
   end
 
   // Take jobs, retiring placeholders at once
@@ -371,7 +384,6 @@ module pmd_ingest #(
       re_state        <= STREAM_HEAD;
       group_open      <= 1'b0;
       group_malformed <= 1'b0;
-      group_bus_error <= 1'b0;
     end else if (flushing) begin
       ch_state <= STREAM_HEAD;
       re_state <= STREAM_HEAD;
@@ -402,7 +414,6 @@ module pmd_ingest #(
       if (decide) begin
         group_open      <= 1'b1;
         group_malformed <= ahead || header_length_bad;
-        group_bus_error <= 1'b0;
       end else begin
         if (close || abort_cut) begin
           group_open <= 1'b0;
@@ -410,11 +421,27 @@ module pmd_ingest #(
         if (malformed_now) begin
           group_malformed <= 1'b1;
         end
-        if ((ch_payload_take && ch_head_user) || (re_payload_take && re_head_user)) begin
+      end
+    end
+  end
+
+  // Note a read error that the DMA marked on a payload beat
+  if (DMA) begin : g_read_error
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        group_bus_error <= 1'b0;
+      end else if (!flushing) begin
+        if (decide) begin
+          group_bus_error <= 1'b0;
+        end else if ((ch_payload_take && ch_head_user) || (re_payload_take && re_head_user)) begin
           group_bus_error <= 1'b1;
         end
       end
     end
+  end else begin : g_no_read_error
+    logic unused_user;
+    assign unused_user     = ch_head_user ^ re_head_user;
+    assign group_bus_error = 1'b0;
   end
 
   // Count full-scale components, saturating

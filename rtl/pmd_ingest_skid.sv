@@ -1,6 +1,8 @@
 // Stream input buffer
 
-module pmd_ingest_skid (
+module pmd_ingest_skid #(
+    parameter bit KEEP_USER = 1'b1
+) (
     input logic clk,
     input logic rst_n,
 
@@ -17,7 +19,6 @@ module pmd_ingest_skid (
 
   logic [AXIS_W-1:0] entry_data  [2];
   logic              entry_last  [2];
-  logic              entry_user  [2];
   logic [       1:0] count;
   logic              write_index;
   logic              read_index;
@@ -33,15 +34,30 @@ module pmd_ingest_skid (
   assign head_valid = count != 2'd0;
   assign head_data = entry_data[read_index];
   assign head_last = entry_last[read_index];
-  assign head_user = entry_user[read_index];
 
   // Store beats
   always_ff @(posedge clk) begin
     if (push) begin
       entry_data[write_index] <= stream.tdata;
       entry_last[write_index] <= stream.tlast;
-      entry_user[write_index] <= stream.tuser[0];
     end
+  end
+
+  // Store the read-error mark
+  if (KEEP_USER) begin : g_user
+    logic entry_user[2];
+
+    always_ff @(posedge clk) begin
+      if (push) begin
+        entry_user[write_index] <= stream.tuser[0];
+      end
+    end
+
+    assign head_user = entry_user[read_index];
+  end else begin : g_no_user
+    logic unused_user;
+    assign unused_user = stream.tuser[0];
+    assign head_user   = 1'b0;
   end
 
   // Advance pointers

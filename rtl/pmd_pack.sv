@@ -3,7 +3,8 @@
 module pmd_pack
   import pmd_pkg::*;
 #(
-    parameter int unsigned NT_MAX = 4
+    parameter int unsigned NT_MAX = 4,
+    parameter bit          DMA    = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -33,7 +34,6 @@ module pmd_pack
   logic       [   GROUP_IDX_W-1:0] ctx_group_index    [    CTX];
   logic                            ctx_job_last       [    CTX];
   logic                            ctx_malformed      [    CTX];
-  logic                            ctx_bus_error      [    CTX];
   logic       [               3:0] ctx_layers         [    CTX];
   logic       [               2:0] ctx_bits           [    CTX];
   logic       [    RE_BYTES_W-1:0] ctx_re_bytes       [    CTX];
@@ -76,6 +76,8 @@ module pmd_pack
 
   // Drain
   logic       [         CTX_W-1:0] drain_ctx;
+  logic       [        SLOT_W-1:0] drain_slot;
+  logic                            drain_bus_error;
   logic       [         CTX_W-1:0] free_ctx;
   logic                            free_now;
   grp_flags_t                      drain_flags;
@@ -90,7 +92,6 @@ module pmd_pack
       ctx_group_index[info.ctx] <= info.group_index;
       ctx_job_last[info.ctx] <= info.job_last;
       ctx_malformed[info.ctx] <= info.malformed;
-      ctx_bus_error[info.ctx] <= info.bus_error;
       ctx_layers[info.ctx] <= info.layers;
       ctx_bits[info.ctx] <= 3'(bits_per_symbol(info.modulation));
       ctx_re_bytes[info.ctx] <= RE_BYTES_W'(info.layers) * RE_BYTES_W'(bits_per_symbol(
@@ -106,6 +107,26 @@ module pmd_pack
       ctx_zero_layer[info.ctx] <= info.zero_layer;
     end
   end
+
+  // Keep read errors, which only the DMA marks
+  if (DMA) begin : g_bus_error
+    logic ctx_bus_error[CTX];
+
+    always_ff @(posedge clk) begin
+      if (info.valid) begin
+        ctx_bus_error[info.ctx] <= info.bus_error;
+      end
+    end
+
+    assign drain_bus_error = ctx_bus_error[drain_ctx];
+  end else begin : g_no_bus_error
+    logic unused_bus_error;
+    assign unused_bus_error = info.bus_error;
+    assign drain_bus_error  = 1'b0;
+  end
+
+  // Only the DMA sideband carries the slot of the group at the drain
+  assign drain_slot = DMA ? ctx_slot[drain_ctx] : '0;
 
   // Copy group parameters when the context is ready
   always_ff @(posedge clk) begin
@@ -264,15 +285,16 @@ module pmd_pack
   end
 
   pmd_pack_drain #(
-      .NT_MAX(NT_MAX)
+      .NT_MAX(NT_MAX),
+      .DMA   (DMA)
   ) u_drain (
       .clk                  (clk),
       .rst_n                (rst_n),
       .drain_ctx            (drain_ctx),
       .group_held           (ctx_held[drain_ctx]),
       .group_malformed      (ctx_malformed[drain_ctx]),
-      .group_bus_error      (ctx_bus_error[drain_ctx]),
-      .group_slot           (ctx_slot[drain_ctx]),
+      .group_bus_error      (drain_bus_error),
+      .group_slot           (drain_slot),
       .group_re_count       (ctx_re_count[drain_ctx]),
       .group_re_bytes       (ctx_re_bytes[drain_ctx]),
       .group_job_id         (ctx_job_id[drain_ctx]),

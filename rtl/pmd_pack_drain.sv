@@ -4,6 +4,7 @@ module pmd_pack_drain
   import pmd_pkg::*;
 #(
     parameter  int unsigned NT_MAX     = 4,
+    parameter  bit          DMA        = 1'b0,
     localparam int unsigned RE_BYTES   = NT_MAX * Q_MAX,
     localparam int unsigned RE_SAT_W   = $clog2(RE_BYTES + 1),
     localparam int unsigned RE_BYTES_W = $clog2(RE_BYTES + 1)
@@ -65,7 +66,7 @@ module pmd_pack_drain
   typedef struct packed {
     logic [AXIS_W-1:0] data;
     logic              last;
-    llr_user_t         user;
+    logic              status;
   } beat_t;
 
   // Group being drained
@@ -115,6 +116,7 @@ module pmd_pack_drain
 
   // Queued beats
   beat_t                         head;
+  llr_user_t                     head_user;
   status_word_t                  tail_word;
   logic                          tail_rewrite;
   logic                          tail_drop;
@@ -183,7 +185,6 @@ module pmd_pack_drain
       drain_seq     <= '0;
       group_active  <= 1'b0;
       group_zero    <= 1'b0;
-      group_failed  <= 1'b0;
       group_bytes   <= '0;
       fetch_left    <= '0;
       append_left   <= '0;
@@ -195,7 +196,6 @@ module pmd_pack_drain
       if (start) begin
         group_active <= 1'b1;
         group_zero   <= group_malformed;
-        group_failed <= group_bus_error;
         group_bytes  <= group_re_bytes;
         fetch_left   <= group_re_count;
         append_left  <= group_re_count;
@@ -226,6 +226,21 @@ module pmd_pack_drain
         sat_sum <= saturating_add_sat(sat_sum, read_sat);
       end
     end
+  end
+
+  // Remember a read error of the group for its status code
+  if (DMA) begin : g_failed
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        group_failed <= 1'b0;
+      end else if (start) begin
+        group_failed <= group_bus_error;
+      end
+    end
+  end else begin : g_no_failed
+    logic unused_bus_error;
+    assign unused_bus_error = group_bus_error;
+    assign group_failed     = 1'b0;
   end
 
   function automatic logic [Y_SUM_W-1:0] saturating_add_y(logic [Y_SUM_W-1:0] sum,
@@ -266,11 +281,9 @@ module pmd_pack_drain
 
   // Queue data and status beats
   always_comb begin
-    fifo_in.data = status_emit ? AXIS_W'(status_word) : acc_bytes[AXIS_W-1:0];
-    fifo_in.last = status_emit;
-    fifo_in.user.status = status_emit;
-    fifo_in.user.slot = group_slot;
-    fifo_in.user.group_index = group_index;
+    fifo_in.data   = status_emit ? AXIS_W'(status_word) : acc_bytes[AXIS_W-1:0];
+    fifo_in.last   = status_emit;
+    fifo_in.status = status_emit;
   end
 
   assign fifo_pop = llr.tvalid && llr.tready;
@@ -279,15 +292,13 @@ module pmd_pack_drain
   // Only the beat behind the offered one is changed, because an offered beat
   // must stay stable until its handshake.
   assign head = fifo[fifo_read_ptr];
-  assign tail_ctx = head.user.status ? free_ctx + 1'b1 : free_ctx;
-  assign tail_rewrite = fifo_count == 2'(FIFO_DEPTH) && fifo[!fifo_read_ptr].user.status &&
-      tail_aborted;
+  assign tail_ctx = head.status ? free_ctx + 1'b1 : free_ctx;
+  assign tail_rewrite = fifo_count == 2'(FIFO_DEPTH) && fifo[!fifo_read_ptr].status && tail_aborted;
 
   // Drop a queued data beat of an aborted group
   // The beat was never offered, and its group closes with the ABORTED status
   // beat that the drain emits next, so nothing of it may leave after the abort.
-  assign tail_drop = fifo_count == 2'(FIFO_DEPTH) && !fifo[!fifo_read_ptr].user.status &&
-      tail_aborted;
+  assign tail_drop = fifo_count == 2'(FIFO_DEPTH) && !fifo[!fifo_read_ptr].status && tail_aborted;
 
   always_comb begin
     tail_word                 = status_word_t'(fifo[!fifo_read_ptr].data);
@@ -306,6 +317,29 @@ module pmd_pack_drain
       fifo[!fifo_read_ptr].data <= AXIS_W'(tail_word);
     end
   end
+
+  // Mark each queued beat with its group for the DMA
+  if (DMA) begin : g_sideband
+    logic [     SLOT_W-1:0] fifo_slot       [FIFO_DEPTH];
+    logic [GROUP_IDX_W-1:0] fifo_group_index[FIFO_DEPTH];
+
+    always_ff @(posedge clk) begin
+      if (data_emit || status_emit) begin
+        fifo_slot[fifo_write_ptr]        <= group_slot;
+        fifo_group_index[fifo_write_ptr] <= group_index;
+      end
+    end
+
+    assign head_user.slot        = fifo_slot[fifo_read_ptr];
+    assign head_user.group_index = fifo_group_index[fifo_read_ptr];
+  end else begin : g_no_sideband
+    logic unused_slot;
+    assign unused_slot           = ^group_slot;
+    assign head_user.slot        = '0;
+    assign head_user.group_index = '0;
+  end
+
+  assign head_user.status = head.status;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -328,11 +362,11 @@ module pmd_pack_drain
   assign llr.tvalid = rst_n && fifo_count != '0;
   assign llr.tdata = head.data;
   assign llr.tlast = head.last;
-  assign llr.tuser = head.user;
+  assign llr.tuser = head_user;
 
   // Release the context after its status beat has left
-  assign free_now = fifo_pop && head.user.status;
-  assign status_offered = llr.tvalid && head.user.status;
+  assign free_now = fifo_pop && head.status;
+  assign status_offered = llr.tvalid && head.status;
   assign sent_code = grp_code_e'(head.data[3:0]);
 
   always_ff @(posedge clk) begin

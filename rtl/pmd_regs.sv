@@ -5,7 +5,8 @@ module pmd_regs
 #(
     parameter int unsigned NR     = NR_HS,
     parameter int unsigned NT_MAX = NT_MAX_HS,
-    parameter bit          CPE    = 1'b0
+    parameter bit          CPE    = 1'b0,
+    parameter bit          DMA    = 1'b0
 ) (
     input  logic                                 clk,
     input  logic                                 rst_n,
@@ -332,10 +333,10 @@ module pmd_regs
     event_code[2]   = fault_qrd.code;
     event_job_id[2] = fault_qrd.job_id;
     event_group[2]  = fault_qrd.group_index;
-    event_valid[3]  = fault_dma.valid;
-    event_code[3]   = fault_dma.code;
-    event_job_id[3] = fault_dma.job_id;
-    event_group[3]  = fault_dma.group_index;
+    event_valid[3]  = DMA && fault_dma.valid;
+    event_code[3]   = DMA ? fault_dma.code : FAULT_NONE;
+    event_job_id[3] = DMA ? fault_dma.job_id : '0;
+    event_group[3]  = DMA ? fault_dma.group_index : '0;
   end
 
   // Pick the lowest code of the cycle
@@ -406,19 +407,13 @@ module pmd_regs
   // Interrupt causes, a set beats a clear of the same cycle
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      irq_fault     <= 1'b0;
-      irq_ring_halt <= 1'b0;
-      irq_overflow  <= 1'b0;
+      irq_fault    <= 1'b0;
+      irq_overflow <= 1'b0;
     end else begin
       if (event_valid != '0) begin
         irq_fault <= 1'b1;
       end else if (irq_clear_write && pwdata[IRQ_FAULT]) begin
         irq_fault <= 1'b0;
-      end
-      if (CPE && ring.halt) begin
-        irq_ring_halt <= 1'b1;
-      end else if (irq_clear_write && pwdata[IRQ_RING_HALT]) begin
-        irq_ring_halt <= 1'b0;
       end
       if (submit_refused) begin
         irq_overflow <= 1'b1;
@@ -426,6 +421,21 @@ module pmd_regs
         irq_overflow <= 1'b0;
       end
     end
+  end
+
+  // Ring halt cause
+  if (CPE) begin : g_ring_halt
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        irq_ring_halt <= 1'b0;
+      end else if (ring.halt) begin
+        irq_ring_halt <= 1'b1;
+      end else if (irq_clear_write && pwdata[IRQ_RING_HALT]) begin
+        irq_ring_halt <= 1'b0;
+      end
+    end
+  end else begin : g_no_ring_halt
+    assign irq_ring_halt = 1'b0;
   end
 
   always_comb begin

@@ -1,7 +1,8 @@
 // Output packer checker bind
 
 bind pmd_pack pmd_pack_checker #(
-    .NT_MAX(NT_MAX)
+    .NT_MAX(NT_MAX),
+    .DMA   (DMA)
 ) u_pack_checker (
     .clk           (clk),
     .rst_n         (rst_n),

@@ -3,7 +3,8 @@
 module pmd_pack_checker
   import pmd_pkg::*;
 #(
-    parameter int unsigned NT_MAX = 4
+    parameter int unsigned NT_MAX = 4,
+    parameter bit          DMA    = 1'b0
 ) (
     input logic                      clk,
     input logic                      rst_n,
@@ -146,23 +147,35 @@ module pmd_pack_checker
   assert property (llr_tvalid |-> llr_tlast == llr_tuser.status)
   else $error("tlast and the status marker differ");
 
-  // Sideband names the group of every beat
-  a_sideband_index :
-  assert property (llr_tvalid && llr_tuser.status |-> llr_tuser.group_index == llr_tdata[39:24])
-  else
-    $error("status beat of group %0d marked as group %0d", llr_tdata[39:24], llr_tuser.group_index);
+  // Sideband names the group of every beat, and is zero without a DMA
+  if (DMA) begin : g_sideband
+    a_sideband_index :
+    assert property (llr_tvalid && llr_tuser.status |-> llr_tuser.group_index == llr_tdata[39:24])
+    else
+      $error(
+          "status beat of group %0d marked as group %0d", llr_tdata[39:24], llr_tuser.group_index
+      );
 
-  a_sideband_steady :
-  assert property (llr_tvalid && in_group |->
-      llr_tuser.slot == group_user.slot && llr_tuser.group_index == group_user.group_index)
-  else $error("sideband changed inside a group");
+    a_sideband_steady :
+    assert property (llr_tvalid && in_group |->
+        llr_tuser.slot == group_user.slot && llr_tuser.group_index == group_user.group_index)
+    else $error("sideband changed inside a group");
 
-  a_status_slot :
-  assert property (status_valid |-> status_slot == $past(llr_tuser.slot))
-  else
-    $error(
-        "status pulse for slot %0d after a beat of slot %0d", status_slot, $past(llr_tuser.slot)
-    );
+    a_status_slot :
+    assert property (status_valid |-> status_slot == $past(llr_tuser.slot))
+    else
+      $error(
+          "status pulse for slot %0d after a beat of slot %0d", status_slot, $past(llr_tuser.slot)
+      );
+  end else begin : g_no_sideband
+    a_sideband_zero :
+    assert property (llr_tvalid |-> llr_tuser.slot == '0 && llr_tuser.group_index == '0)
+    else $error("sideband set without a DMA");
+
+    a_no_bus_error_status :
+    assert property (status_valid |-> status_code != GRP_BUS_ERROR)
+    else $error("BUS_ERROR status without a DMA");
+  end
 
   a_nothing_pending :
   assert property (status_pending == '0)

@@ -175,10 +175,12 @@ module pmd_ingest_tb #(
       .rst_n(rst_n)
   );
 
+  // The bench plays the DMA read-error marks and flush in every build
   pmd_ingest #(
       .NR     (NR),
       .NT_MAX (NT_MAX),
       .Y_W    (Y_W),
+      .DMA    (1'b1),
       .MIN_RBS(MIN_RBS)
   ) u_ingest (
       .clk        (clk),

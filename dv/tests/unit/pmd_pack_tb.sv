@@ -191,8 +191,10 @@ module pmd_pack_tb
   assign abort_bus.issue_end_ctx   = '0;
   assign abort_bus.issue_end_count = '0;
 
+  // The bench checks the sideband and read errors, which the packer keeps only for a DMA
   pmd_pack #(
-      .NT_MAX(NT_MAX)
+      .NT_MAX(NT_MAX),
+      .DMA   (1'b1)
   ) u_pack (
       .clk        (clk),
       .rst_n      (rst_n),

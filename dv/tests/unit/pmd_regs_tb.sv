@@ -154,10 +154,12 @@ module pmd_regs_tb
   assign u_status.re_count = status_re_count;
   assign u_status.pending  = status_pending;
 
+  // Every build takes DMA faults here, so that the fault tests drive all four sources
   pmd_regs #(
       .NR    (NR),
       .NT_MAX(NT_MAX),
-      .CPE   (CPE)
+      .CPE   (CPE),
+      .DMA   (1'b1)
   ) u_regs (
       .clk            (clk),
       .rst_n          (rst_n),
