@@ -47,7 +47,8 @@ Port             Interface            Use
 ``ch``, ``re``   ``pmd_axis_if``      Channel and RE packets. ``tuser`` marks a read error
                                       on a packet's ``tlast`` beat (tied low in the handset)
 ``llr``          ``pmd_axis_if``      LLR and status beats. ``tuser`` is an ``llr_user_t``
-                                      with the status marker, slot and group index
+                                      with the status marker, slot and group index (slot
+                                      and group index zero in the handset)
 ``job``          ``pmd_job_if``       Job start and abort, seen by the DMA as a monitor
 ``flush``        ``pmd_flush_if``     ``busy`` while the DMA drains an aborted job (tied
                                       low in the handset)
@@ -201,7 +202,7 @@ the packets it has begun. While ingest is ending the job and ``busy`` is high on
 ``pmd_flush_if``, it pops every beat of both input buffers without classifying it, and
 after ``busy`` falls it goes on until both buffers are empty. Only then does it raise done
 and take the next job, so no beat of the aborted job can be matched against a later job
-that reuses its ID. In the handset ``busy`` is tied low and the job ends as soon as the
+that reuses its ID. The handset ingest has no flush logic, and the job ends as soon as the
 normalizer is idle, leaving any later packets of the job to the stray rules.
 
 Latencies and intervals
@@ -284,8 +285,8 @@ K-best unit.
 Where area is spent without a throughput reason
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The following cost area that no throughput figure needs. The first two have been cut, and
-the others are open.
+The following cost area that no throughput figure needs. The first two and the last have
+been cut, and the others are open.
 
 * The header queue of a K-best level carried the received values of all eight real
   coordinates, although a level needs only those of the levels below it. A level now
@@ -302,11 +303,20 @@ the others are open.
 * The LMMSE LLR pipeline carries the axis labels, the bit map, the scale and the shift of
   a layer through all ten stages, although the labels are last used in stage 2, the scale
   in stage 6 and the shift in stage 7. About 350 of its 1,080 slot bits are unused.
-* The handset top ties off the read-error mark of the input streams, the ring submit
-  path and the DMA fault input, and drops the slot and group index of the LLR sideband.
-  A flat synthesis removes the logic behind them, but a synthesis that keeps the units as
-  modules (``SYNTH_HIERARCHICAL=1``) does not, because constants do not cross a kept
-  module boundary.
+* The handset top ties off the read-error mark of the input streams, the ring, the flush
+  and the DMA fault input, and drops the slot and group index of the LLR sideband. Tie-offs
+  alone leave the logic behind them in a synthesis that keeps the units as modules
+  (``SYNTH_HIERARCHICAL=1``), because constants do not cross a kept module boundary.
+  ``pmd_ingest``, ``pmd_pack`` and ``pmd_regs`` therefore take a ``DMA`` parameter, which
+  ``pmd_core`` sets from ``CPE``. Without it they leave out the read-error mark of the
+  input buffers and its group flag, the ingest flush, the read-error bit of every packer
+  context, the sideband fields of the packer's output FIFO and the DMA fault source of
+  the capture and counters. The ring registers, the ring submit path and the RING_HALT
+  interrupt cause follow ``CPE`` in ``pmd_regs``. This saves 4 flop bits and 72
+  array bits in the handset (``make unit-bits SYNTH_TOP=pmd_top_hs``), and the compare,
+  select and count logic of the fourth fault source. The job queue still keeps the
+  BUS_ERROR record code, the wait for pending status and the last-beat flags (8 bits),
+  and ``pmd_normalize`` keeps its read-error bit, which the handset never needs.
 
 CPE DMA read side
 -----------------

@@ -84,6 +84,11 @@ Test                    Stimulus and checks
                         macro, and checker probes
 ======================= ====================================================================
 
+The ingest, packer and register file benches set the ``DMA`` parameter in both builds,
+because they drive read-error marks, the flush and DMA faults and check the LLR sideband.
+The handset configuration of these units, without that logic, is run only by the
+handset top-level tests.
+
 Top-level tests
 ---------------
 

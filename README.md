@@ -158,26 +158,27 @@ full tops are not known.
 
 The per-unit breakdown below was measured by `make unit-bits SYNTH_TOP=pmd_top_hs` and
 `make unit-bits SYNTH_TOP=pmd_top_cpe` on the elaborated netlist that synthesis starts
-from, after the K-best header queue and sorter path cuts. Bits in flops are registers plus
+from, after the K-best header queue and sorter path cuts and with the DMA logic left out
+of the handset's ingest, packer and register file. Bits in flops are registers plus
 arrays of 4,096 bits or fewer, which are not put on macros. Memory macros are counted
 apart. The share is of all bits in flops.
 
 | Unit | Handset bits in flops | Adder bits | Multipliers | Macros | Share | CPE bits in flops | Adder bits | Multipliers | Macros | Share |
 | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: |
-| `pmd_kbest` | 181,425 | 45,626 | 80 | 8 | 65.8 % | 206,365 | 52,233 | 192 | 54 | 44.3 % |
-| `pmd_qrd` | 51,300 | 28,075 | 47 | 28 | 18.6 % | 169,298 | 69,818 | 111 | 104 | 36.3 % |
+| `pmd_kbest` | 181,425 | 45,626 | 80 | 8 | 66.0 % | 206,365 | 52,233 | 192 | 54 | 44.4 % |
+| `pmd_qrd` | 51,300 | 28,075 | 47 | 28 | 18.7 % | 169,298 | 69,818 | 111 | 104 | 36.4 % |
 | `pmd_rinv` | 10,749 | 2,167 | 33 | 0 | 3.9 % | 27,500 | 3,395 | 33 | 0 | 5.9 % |
-| `pmd_pack` | 7,210 | 814 | 16 | 10 | 2.6 % | 10,055 | 1,154 | 16 | 18 | 2.2 % |
 | `pmd_list_llr` | 7,165 | 3,932 | 6 | 0 | 2.6 % | 8,664 | 6,189 | 6 | 0 | 1.9 % |
+| `pmd_pack` | 7,141 | 816 | 16 | 10 | 2.6 % | 10,055 | 1,156 | 16 | 18 | 2.2 % |
 | `pmd_lmmse_llr` | 4,240 | 1,882 | 16 | 5 | 1.5 % | 4,955 | 1,883 | 16 | 9 | 1.1 % |
 | `pmd_mve` | 3,323 | 778 | 16 | 16 | 1.2 % | 7,376 | 1,548 | 32 | 10 | 1.6 % |
-| `pmd_ingest` | 3,144 | 668 | 17 | 0 | 1.1 % | 6,834 | 946 | 25 | 0 | 1.5 % |
+| `pmd_ingest` | 3,204 | 687 | 17 | 0 | 1.2 % | 6,900 | 965 | 25 | 0 | 1.5 % |
 | `pmd_select` | 2,463 | 17 | 0 | 0 | 0.9 % | 9,407 | 17 | 0 | 0 | 2.0 % |
-| `pmd_re_issue` | 1,857 | 307 | 0 | 8 | 0.7 % | 2,239 | 565 | 0 | 16 | 0.5 % |
-| `pmd_regs` | 1,665 | 652 | 0 | 0 | 0.6 % | 1,749 | 652 | 0 | 0 | 0.4 % |
+| `pmd_regs` | 1,664 | 604 | 0 | 0 | 0.6 % | 1,749 | 604 | 0 | 0 | 0.4 % |
 | `pmd_job_queue` | 1,252 | 82 | 0 | 0 | 0.5 % | 1,252 | 82 | 0 | 0 | 0.3 % |
+| `pmd_re_issue` | 1,059 | 307 | 0 | 8 | 0.4 % | 1,441 | 565 | 0 | 16 | 0.3 % |
 | `pmd_dma` |  |  |  |  |  | 10,340 | 879 | 8 | 4 | 2.2 % |
-| Whole top | 275,793 | 85,000 | 231 | 75 | 100 % | 466,034 | 139,361 | 439 | 215 | 100 % |
+| Whole top | 274,985 | 84,973 | 231 | 75 | 100 % | 465,302 | 139,334 | 439 | 215 | 100 % |
 
 `doc/design.rst` (Area by unit) explains the largest items and lists the area that no
 throughput figure needs.
@@ -207,12 +208,15 @@ The test suite passes with these items open. Each has its reason.
    meets a write of the same word, a case that the macros' Liberty views do not define.
 4. Area is far above the review's estimate. Two thirds of the handset's bits in flops are
    in the K-best levels (see the full-top results). Of the area that `doc/design.rst` lists
-   as having no throughput reason, only the K-best header queues and sorter paths have been
-   cut.
+   as having no throughput reason, only the K-best header queues and sorter paths and most
+   of the handset's DMA logic have been cut.
 5. `make synth` keeps the units as modules so that it can report each unit's cells and
-   area. Constants and unused outputs do not cross a kept module boundary, so the logic
-   behind the handset's tied-off CPE inputs stays in the netlist, and the cell count will
-   be somewhat above that of a flat synthesis.
+   area, and constants do not cross a kept module boundary. The handset's ingest, packer
+   and register file leave out their DMA logic by parameter, but the job queue keeps its
+   BUS_ERROR record code, the wait for pending status and the last-beat flags (8 bits),
+   and the normalizer keeps its read-error bit, which the handset never needs. The job
+   queue's checker, formal harness and unit test drive these inputs in the handset
+   configuration too, so cutting them there needs the same parameter in all three.
 6. The checkers' cover points are reported by `make coverage` but not checked against a
    target. 167 of 245 were hit, counted per checker instance and build, and three cover statements were never
    hit by any build: eight write bursts in flight on the AXI master, the DMA fault merge
