@@ -194,6 +194,14 @@ Case                                Purpose
 ``abort_flush_between_groups``      The same, aborted once group 0 is read whole
 ``abort_drained_read_error``        Error response on a read in flight at an abort, captured as
                                     BUS_ERROR of the group read, which no group carries
+``abort_held_re_buffer_full``       Every write response held until ingest stops on a full RE
+                                    buffer, then the job of 40 one-layer QPSK groups is aborted
+                                    inside an RE packet, with the next group's channel packet
+                                    begun and not yet matched. A job with the same ID follows
+``abort_held_unissued_reads``       The same with 4-RB groups, aborted inside an RE packet whose
+                                    later reads the DMA had not yet issued
+``abort_held_context_wait``         The same with a read error on every group, so that all 32
+                                    contexts are held and a read group waits for one at the abort
 ``completion_after_last_response``  No record or interrupt while the last status block's response
                                     is held, an abort then is not found, and a late error
                                     response on the last LLR burst gives BUS_ERROR (DR7)
@@ -241,6 +249,17 @@ the aborted job is not pushed within 4,000 cycles while the data is held, the ca
 violation, releases the data and runs to the end. On the default seed ingest has taken the
 header of every packet that the DMA had begun by the time the abort acts, so these cases
 also pass on a design that drops such packets at ingest without the flush.
+
+In the ``abort_held`` cases the memory holds every write response, so the LLR output stops
+and ingest soon stops taking input. The case waits until neither stream has moved for 400
+cycles and aborts there. From the same checker handshakes it checks that the RE stream
+offers a payload beat of a begun packet of the job, untaken from the ABORT write until the
+abort acts, and then, by case, that the next group's channel packet is begun and held,
+that the DMA has not issued every read of the held RE packet, or that all 32 contexts are
+held. Every packet of the job begun by then must be sent whole, and none may begin after
+it. A header that is offered and not taken at the abort is not reached. In every stall
+seen ingest had already taken the header and the first payload beat of the packet it
+stopped on.
 
 The specification bounds fault capture from the block accepting the input beat. In the
 CPE the block accepts a beat at its R handshake, because ``m_axi_rready`` is always high,

@@ -439,13 +439,18 @@ class IngestProbe:
 
     The CPE ports do not show where ingest stands inside a job's input, so the abort
     cases read the checker's copy of the two stream handshakes to place and report
-    their abort points.
+    their abort points. Each packet keeps its header's payload length and the beats
+    taken. A beat that the DMA offers and ingest does not take is kept as
+    a stall, with its packet, its beat index (0 for the header) and the cycles in which
+    it was first and last offered untaken.
     """
 
     def __init__(self, dut):
         self.dut = dut
         self.checker = find_instance(dut.u_top, "u_ingest_checker")
         self.packets = {"ch": [], "re": []}
+        self.stalls = {"ch": [], "re": []}
+        self.last_taken = {"ch": 0, "re": 0}
         cocotb.start_soon(self._run())
 
     async def _run(self):
@@ -457,16 +462,48 @@ class IngestProbe:
                 continue
             for name in ("ch", "re"):
                 valid, ready = (int(getattr(checker, f"{name}_{signal}").value) for signal in ("tvalid", "tready"))
-                if not (valid and ready):
+                if not valid:
                     continue
                 packets = self.packets[name]
-                if not packets or packets[-1]["end"] is not None:
+                opening = not packets or packets[-1]["end"] is not None
+                if opening:
                     header = pk.parse_header(int(getattr(checker, f"{name}_tdata").value))
+                    where = (header.job_id, header.group_index, 0)
+                    length = header.beats
+                else:
+                    where = (packets[-1]["job_id"], packets[-1]["group"], packets[-1]["beats"])
+                if not ready:
+                    self._note_stall(name, where)
+                    continue
+                self.last_taken[name] = cycle_now()
+                if opening:
+                    job_id, group, _ = where
                     packets.append(
-                        {"job_id": header.job_id, "group": header.group_index, "start": cycle_now(), "end": None}
+                        {"job_id": job_id, "group": group, "length": length, "start": cycle_now(), "end": None}
                     )
+                    packets[-1]["beats"] = 0
+                packets[-1]["beats"] += 1
                 if int(getattr(checker, f"{name}_tlast").value):
                     packets[-1]["end"] = cycle_now()
+
+    def _note_stall(self, name, where):
+        stalls = self.stalls[name]
+        cycle = cycle_now()
+        if stalls and stalls[-1]["where"] == where and stalls[-1]["last"] == cycle - 1:
+            stalls[-1]["last"] = cycle
+            return
+        job_id, group, beat = where
+        stalls.append({"where": where, "job_id": job_id, "group": group, "beat": beat, "first": cycle, "last": cycle})
+
+    def stalled(self, stream, first, last):
+        """The stall of the stream that lasts from cycle first through cycle last, or None."""
+        return next(
+            (stall for stall in self.stalls[stream] if stall["first"] <= first and last <= stall["last"]), None
+        )
+
+    def header_waits(self, stream, job_id):
+        """Stalls of the stream on a header beat of the job."""
+        return [stall for stall in self.stalls[stream] if stall["job_id"] == job_id and stall["beat"] == 0]
 
     def job_packets(self, stream, job_id, cycle):
         """(group, taken whole) of the job's packets whose header was taken by cycle."""

@@ -565,6 +565,142 @@ async def abort_flush_between_groups(dut):
     await abort_flush_case(dut, "between groups")
 
 
+# Abort with ingest held by the block
+
+
+def held_input_job(env, point):
+    """A job of small groups whose input ingest stops taking once the LLR writes are held."""
+    rbs = 4 if point == "RE reads not issued" else 2
+    count = 48 if point == "context wait" else 40
+    job = descriptor(env, layers=1, modulation=0, group_rbs=rbs, group_count=count)
+    env.place(job, draw_groups(env.rng, job), near_page_end=False)
+    if point == "context wait":
+        # Fail one channel line of every group, so that every group takes a context with no
+        # REs, and the contexts run out before the RE buffer fills
+        for index in range(count):
+            line = job.channel_addr + index * cpe.channel_bytes(job.layers)
+            for errors in (env.slave.read_errors, env.model.read_errors):
+                errors.append(error_range(line, cpe.SLVERR))
+    return job
+
+
+def issued_beats(env, start, size):
+    """Beats of the group read bursts issued so far inside [start, start + size)."""
+    return sum(
+        beats
+        for _, identifier, address, beats in env.monitor.reads
+        if identifier == 0 and start <= address < start + size
+    )
+
+
+def check_held_point(env, job, point, held):
+    """Check that ingest held the job's input at the abort as the point needs, and describe it."""
+    probe = env.probe
+    first, act = env.abort_cycle, env.abort_cycle + 2
+    stalls = {name: probe.stalled(name, first, act) for name in ("ch", "re")}
+    shown = ", ".join(
+        f"{name} beat {stall['beat']} of group {stall['group']} offered untaken from cycle {stall['first']}"
+        if stall
+        else f"{name} not held"
+        for name, stall in stalls.items()
+    )
+    held_re = stalls["re"]
+    assert held_re and held_re["job_id"] == job.job_id and held_re["beat"] > 0, (
+        f"{point}: RE stream not held inside a begun packet of job {job.job_id} through the abort: {shown}"
+    )
+    group = held_re["group"]
+    if point == "RE buffer full":
+        # The next group's channel packet is begun, and ingest cannot have matched it,
+        # because its RE header has not been taken
+        held_ch = stalls["ch"]
+        assert held_ch and held_ch["group"] == group + 1 and held_ch["beat"] > 0, (
+            f"{point}: channel packet of group {group + 1} not begun and held at the abort: {shown}"
+        )
+    elif point == "RE reads not issued":
+        issued = issued_beats(env, job.re_addr + group * cpe.re_bytes(job.res), cpe.re_bytes(job.res))
+        whole = cpe.re_bytes(job.res) // BEAT_BYTES
+        assert issued < whole, f"{point}: every read of RE packet {group} issued before the abort ({issued} beats)"
+        shown += f", {issued} of the packet's {whole} beats requested"
+    else:
+        assert held == pk.CONTEXTS, f"{point}: {held} contexts held at the abort, expected {pk.CONTEXTS}: {shown}"
+        shown += f", {held} contexts held"
+    return shown
+
+
+async def abort_held_input(env, point):
+    """Hold every write response until ingest stops taking the job's input, abort the job
+    there, then run a job that reuses its ID."""
+    dut = env.dut
+    env.slave.hold_writes(True)
+    aborted = held_input_job(env, point)
+    await env.submit(aborted)
+
+    # Wait until neither stream has moved for a while
+    probe = env.probe
+    quiet = lambda: probe.packets["re"] and cycle_now() - max(probe.last_taken.values()) > 400  # noqa: E731
+    await wait_until(env, quiet, 40000, "ingest held")
+    held = int(probe.checker.held.value)
+    await env.abort(aborted.job_id, started=True)
+    await env.cycles(8)
+    shown = check_held_point(env, aborted, point, held)
+    waits = probe.header_waits("ch", aborted.job_id) + probe.header_waits("re", aborted.job_id)
+    dut._log.info(
+        "%s: job %d aborted, %s, %d header beats of the job ever offered untaken",
+        point, aborted.job_id, shown, len(waits),
+    )  # fmt: skip
+
+    # Let the held groups leave
+    env.slave.hold_writes(False)
+    await env.wait_records(1)
+    counts = env.settle_abort(aborted.job_id)
+    dut._log.info(ABORT_SUMMARY, aborted.job_id, *counts)
+    await env.pop_available()
+    late = job_reads(env, aborted, after=env.abort_cycle + ABORT_REACTION)
+    assert not late, f"{len(late)} reads of the aborted job issued after the abort, first at cycle {late[0][0]}"
+
+    # Every packet begun by the abort was sent whole, and none was begun after it
+    act = env.abort_cycle + 2
+    for name in ("ch", "re"):
+        packets = [packet for packet in probe.packets[name] if packet["job_id"] == aborted.job_id]
+        short = [packet for packet in packets if packet["start"] <= act and packet["beats"] != packet["length"] + 1]
+        assert not short, f"{name} packets begun before the abort and not sent whole: {short}"
+        later = [packet for packet in packets if packet["start"] > act]
+        assert not later, f"{name} packets of the aborted job begun after the abort: {later}"
+
+    # Run a job with the same ID, which must read only once the aborted job's reads are answered
+    following = descriptor(env, job_id=aborted.job_id, layers=6, modulation=2, group_rbs=2, group_count=2)
+    await env.start_job(following)
+    await env.drain()
+    lines = set(job_lines(aborted, range(aborted.group_count)))
+    answered = [cycle for cycle, address in env.monitor.reads_done if address in lines]
+    first = job_reads(env, following)[0][0]
+    assert first > max(answered), f"job {following.job_id} read at cycle {first}, before the answer at {max(answered)}"
+    fault = pk.FAULT_BUS_ERROR if point == "context wait" else pk.FAULT_ABORTED
+    await env.check_registers(exact_first=(fault, aborted.job_id, 0))
+    dut._log.info("%s: job %d with the same ID bit-exact, its first read at cycle %d", point, following.job_id, first)
+
+
+async def abort_held_input_case(dut, point):
+    env = await start(dut, read_latency=16)
+    env.probe = IngestProbe(dut)
+    await env.run(abort_held_input(env, point), 120000)
+
+
+@cocotb.test()
+async def abort_held_re_buffer_full(dut):
+    await abort_held_input_case(dut, "RE buffer full")
+
+
+@cocotb.test()
+async def abort_held_unissued_reads(dut):
+    await abort_held_input_case(dut, "RE reads not issued")
+
+
+@cocotb.test()
+async def abort_held_context_wait(dut):
+    await abort_held_input_case(dut, "context wait")
+
+
 @cocotb.test()
 async def abort_drained_read_error(dut):
     # Fail a read that is in flight at the abort, so that its data is drained after it
@@ -803,7 +939,7 @@ async def fault_capture_latency(dut):
         env.place(entry, draw_groups(env.rng, entry))
         env.ring_store(entry)
         for errors in (env.slave.read_errors, env.model.read_errors):
-            errors.append(error_range(env.model.ring_entry(0), cpe.DECERR))
+            errors.append((env.model.ring_entry(0), env.model.ring_entry(0) + cpe.DESCRIPTOR_BYTES, cpe.DECERR))
         latencies["RING_FETCH"] = await measure_capture(
             env, "RING_FETCH", (pk.FAULT_RING_FETCH, 0, 0), env.ring_advance, env.monitor.read_errors
         )
@@ -1351,6 +1487,9 @@ CASES = {
     "abort_flush_re_packet": None,
     "abort_flush_between_groups": None,
     "abort_drained_read_error": None,
+    "abort_held_re_buffer_full": None,
+    "abort_held_unissued_reads": None,
+    "abort_held_context_wait": None,
     "ring_busy": None,
     "ring_move": None,
     "ring_wrap_size_1": None,

@@ -236,10 +236,14 @@ The test suite passes with these items open. Each has its reason.
     unless it has enough groups to hide one read latency and the write of its last status
     block (interface specification, Abort in the CPE). Back-to-back one-group jobs of 8
     layers, 64-QAM and 2 RBs are the case the design review worked through.
-13. The CPE abort cases (`test_top_cpe[abort_flush_*]`) abort while every packet that the
-    DMA has begun has its header taken by ingest. A header that is offered but not yet
-    taken at the abort, the state that the ingest flush exists for, is reached by
-    `test_ingest` abort_flush at unit level only.
+13. A header that the DMA offers and ingest has not taken at an abort, the state that the
+    ingest flush exists for, is reached by `test_ingest` abort_flush at unit level only.
+    At the CPE top no header beat was offered untaken in any run made to reach it, because
+    whenever ingest stopped it had taken the header and the first payload beat of the
+    packet it stopped on. The `abort_flush_*` cases abort while read data is held, and the
+    `abort_held_*` cases abort while the block itself holds ingest: inside an RE packet with
+    the next channel packet begun and not matched, inside an RE packet whose later reads
+    were never issued, and with every context held.
 14. The DMA's AXI rules (valid held until ready, burst limits, the 4 KB rule) are checked
     in simulation by `pmd_axi_checker` and the CPE port monitor, and not proved. The DMA
     proofs start in reset and stay out of it, so a reset in mid-traffic is covered by
