@@ -155,7 +155,9 @@ built on cocotbext-axi's channel models rather than ``AxiRam``, because ``AxiRam
 one burst at a time. It returns read data a fixed number of cycles after each AR
 handshake, so many bursts can be in flight, throttles all five channels at random,
 answers SLVERR or DECERR for beats inside error ranges and stores no write beat inside
-one, and can hold write responses back. After every case each line that the model
+one, and can hold write responses and read data back. It can also send a descriptor
+read around a held data beat, which interleaves the two read IDs as AXI allows. After
+every case each line that the model
 predicts must be in memory bit for bit, every LLR must be inside its job's clip, and no
 other line may have been written. A port monitor checks every cycle that requests and
 write beats stay offered until taken, that ``wvalid`` stays high inside a burst, that no
@@ -214,6 +216,13 @@ Case                                Purpose
 ``fault_capture_y_overflow``        One received sample that overflows after the exponent shift,
                                     in the last RE of the last of six K=16 groups of 4 RBs,
                                     captured within 2,000 cycles of the R handshake of its beat
+``write_bursts_full``               Every write response held while 8-layer 64-QAM groups leave:
+                                    8 write bursts in flight for 400 cycles, counted at the ports
+                                    and by the AXI checker, and no ninth address offered
+``fault_merge_both_sides``          A data read error and a write error answered so that they
+                                    reach the DMA fault merge in one cycle, and a failing
+                                    descriptor read and a second write error in the next, so that
+                                    both of its fault queues hold a fault
 ``ring_wrap_size_1``,               Ring wrap at both sizes, with placeholders filling the 256
 ``ring_wrap_size_256``              entries
 ``ring_tail_during_fetch``          RING_TAIL written while a descriptor read is in flight
@@ -508,7 +517,12 @@ Checker cover points hit, counted per build      167 of 245   ``make coverage``
 ================================================ ============ ============================
 
 A cover point is counted for each checker instance in each build that compiles it, so
-the total counts most cover statements several times. Three cover
-statements were never hit by any build: eight write bursts in flight on the AXI master,
-the DMA fault merge taking a read-side and a write-side fault in one cycle, and the QRD
-holding a group in every one of its slots.
+the total counts most cover statements several times. The count in the table was measured
+before ``write_bursts_full`` and ``fault_merge_both_sides`` were added, when three cover
+statements were never hit by any build. These two cases now reach eight write bursts in
+flight on the AXI master and a fault in both queues of the DMA fault merge, and each
+checks the checker's own count. ``make coverage`` has not been rerun since. The third, the
+QRD holding a group in every one of its 16 slots, is not reached from the ports of either
+top. In top-level runs made to reach it, which held the LLR output or fed groups at the
+QRD's rate and are not kept in the suite, its output was never held, so it held at most 11
+groups in the CPE and 12 in the handset, its latency over its interval.

@@ -111,6 +111,7 @@ class MemorySlave:
         self.read_errors_once = False
         self.read_gate = None
         self.gated_at = None
+        self.ring_around = False
         self.gate_event = Event()
         self.read_event = Event()
         self.response_event = Event()
@@ -137,7 +138,11 @@ class MemorySlave:
         self.gated_at = None
         self.gate_event.clear()
 
-    def release_reads(self):
+    def release_reads(self, ring_around=False):
+        """Send the held read data. With ring_around, the oldest descriptor read is sent
+        around the held beat: its beats but the last, the held beat, then its last beat.
+        AXI lets data of the two IDs interleave."""
+        self.ring_around = ring_around
         self.read_gate = None
         self.gate_event.set()
 
@@ -208,18 +213,37 @@ class MemorySlave:
             failed = False
             for beat in range(beats):
                 line = address + BEAT_BYTES * beat
+                around = None
                 if self.read_gate is not None and self.read_gate(line):
                     self.gated_at = line
                     while self.read_gate is not None:
                         await self.gate_event.wait()
-                response = in_ranges(self.read_errors, line)
+                    if self.ring_around:
+                        self.ring_around = False
+                        around = await self._send_ring_head()
+                response, transaction = self._beat(identifier, line, beat == beats - 1)
                 failed = failed or response is not None
-                data = int.from_bytes(self.memory.read(line, BEAT_BYTES), "little") if response is None else GARBAGE
-                self.r.send_nowait(
-                    AxiRTransaction(rid=identifier, rdata=data, rresp=response or 0, rlast=int(beat == beats - 1))
-                )
+                self.r.send_nowait(transaction)
+                if around is not None:
+                    self.r.send_nowait(around)
             if failed and self.read_errors_once:
                 self.read_errors.clear()
+
+    def _beat(self, identifier, line, last):
+        response = in_ranges(self.read_errors, line)
+        data = int.from_bytes(self.memory.read(line, BEAT_BYTES), "little") if response is None else GARBAGE
+        return response, AxiRTransaction(rid=identifier, rdata=data, rresp=response or 0, rlast=int(last))
+
+    async def _send_ring_head(self):
+        """Send all beats but the last of the oldest queued descriptor read, and return its last beat."""
+        ring = next(request for request in self.reads if request[1] == READ_ID_RING)
+        self.reads.remove(ring)
+        due, identifier, address, beats = ring
+        while cycle_now() < due:
+            await RisingEdge(self.clock)
+        for beat in range(beats - 1):
+            self.r.send_nowait(self._beat(identifier, address + BEAT_BYTES * beat, False)[1])
+        return self._beat(identifier, address + BEAT_BYTES * (beats - 1), True)[1]
 
     async def _accept_writes(self):
         while True:

@@ -9,7 +9,16 @@ import pytest
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 import pmd_sim
-from pmd_cpe_env import BEAT_BYTES, READ_ID_RING, CpeEnv, IngestProbe, draw_groups
+from pmd_cpe_env import (
+    BEAT_BYTES,
+    DESCRIPTOR_BEATS,
+    READ_ID_RING,
+    WRITE_BURSTS_MAX,
+    CpeEnv,
+    IngestProbe,
+    draw_groups,
+    find_instance,
+)
 from pmd_env import (
     cycle_now,
     model_flags,
@@ -1000,6 +1009,148 @@ async def fault_capture_y_overflow(dut):
     await env.run(body(), 60000)
 
 
+# Outstanding writes and the DMA fault merge
+
+
+@cocotb.test()
+async def write_bursts_full(dut):
+    # Hold every write response while 8-layer 64-QAM groups leave, so that their LLR
+    # bursts pile up to the limit
+    env = await start(dut)
+    checker = find_instance(dut.u_top, "u_axi_checker")
+
+    async def body():
+        env.slave.hold_writes(True)
+        job = descriptor(env, layers=8, modulation=2, group_rbs=2, group_count=3)
+        await env.start_job(job)
+        full = lambda: len(env.monitor.writes_waiting) >= WRITE_BURSTS_MAX  # noqa: E731
+        await wait_until(env, full, 40000, f"{WRITE_BURSTS_MAX} write bursts in flight")
+        reached = cycle_now()
+
+        # Stay at the limit with the responses held, seen from the ports and by the checker
+        for _ in range(400):
+            await FallingEdge(dut.clk)
+            await ReadOnly()
+            counted = int(checker.writes.value)
+            assert counted == WRITE_BURSTS_MAX, f"checker counts {counted} write bursts in flight"
+            assert not int(dut.m_axi_awvalid.value), "write address offered with 8 bursts in flight"
+        await RisingEdge(dut.clk)
+        assert env.monitor.max_writes == WRITE_BURSTS_MAX, f"at most {env.monitor.max_writes} write bursts in flight"
+        dut._log.info("%d write bursts in flight from cycle %d, no ninth offered", WRITE_BURSTS_MAX, reached)
+
+        env.slave.hold_writes(False)
+        await env.drain()
+        await env.check_registers()
+
+    await env.run(body(), 60000)
+
+
+async def merge_attempt(env, delay):
+    """Fail the first RE beat of group 2 and the last LLR burst of group 0 and first of
+    group 1, hold the answers, then send a failing descriptor read around the failing
+    data beat and release the write responses delay cycles after the read data.
+    Returns the job and the port cycles of the data error, the descriptor read's last
+    beat and the first write error."""
+    dut = env.dut
+    job = descriptor(env, layers=8, modulation=2, group_rbs=2, group_count=3)
+    env.place(job, draw_groups(env.rng, job), near_page_end=False)
+    read_line = job.re_addr + 2 * cpe.re_bytes(job.res)
+    write_lines = [cpe.status_address(job, 0) - BEAT_BYTES, cpe.group_base(job, 1)]
+    for errors in (env.slave.read_errors, env.model.read_errors):
+        errors.append(error_range(read_line, cpe.SLVERR))
+    for errors in (env.slave.write_errors, env.model.write_errors):
+        errors += [error_range(line, cpe.SLVERR) for line in write_lines]
+    env.slave.gate_reads(lambda line: line == read_line)
+    env.slave.hold_writes(True, write_lines[:1])
+    await env.submit(job)
+    waiting = lambda: env.slave.gated_at == read_line and write_lines[1] in env.slave.taken  # noqa: E731
+    await wait_until(env, waiting, 40000, "held data error and write errors")
+
+    # Read the failing ring entry again, which queues its read behind the held data
+    ring_reads = len([read for read in env.monitor.reads if read[1] == READ_ID_RING])
+    await env.write(pk.RING_CTRL, cpe.RING_CTRL_HALTED)
+    env.model.clear_halted()
+    issued = lambda: len([read for read in env.monitor.reads if read[1] == READ_ID_RING]) > ring_reads  # noqa: E731
+    await wait_until(env, issued, 2000, "descriptor read")
+    await env.cycles(2 * env.slave.read_latency)
+
+    # Release the read data with the descriptor read around it, then the write responses
+    monitor = env.monitor
+    reads, writes = len(monitor.read_errors), len(monitor.write_errors)
+    await FallingEdge(dut.clk)
+    if delay >= 0:
+        env.slave.release_reads(ring_around=True)
+        await env.cycles(delay)
+        env.slave.hold_writes(False)
+    else:
+        env.slave.hold_writes(False)
+        await env.cycles(-delay)
+        env.slave.release_reads(ring_around=True)
+    beats = DESCRIPTOR_BEATS + 1
+    answered = lambda: (  # noqa: E731
+        len(monitor.read_errors) >= reads + beats and len(monitor.write_errors) >= writes + 2
+    )
+    await wait_until(env, answered, 2000, "every error answer")
+    data = next(cycle for cycle, identifier in monitor.read_errors[reads:] if identifier == 0)
+    ring_last = [cycle for cycle, identifier in monitor.read_errors[reads:] if identifier == READ_ID_RING][-1]
+    await env.drain()
+    return job, data, ring_last, monitor.write_errors[writes]
+
+
+@cocotb.test()
+async def fault_merge_both_sides(dut):
+    # Only a RING_FETCH can wait on the read side, behind a write BUS_ERROR of lower code.
+    # A data BUS_ERROR and a write BUS_ERROR meet first, so the write fault waits, and in
+    # the next cycle the RING_FETCH and a second write fault arrive. The write answers
+    # are moved until both queues hold a fault in one cycle.
+    env = await start(dut)
+    merge = find_instance(dut.u_top, "u_dma_fault_merge_checker")
+    both = []
+
+    async def watch():
+        while True:
+            await FallingEdge(dut.clk)
+            await ReadOnly()
+            if int(merge.read_count.value) and int(merge.write_count.value):
+                both.append(cycle_now())
+
+    async def body():
+        cocotb.start_soon(watch())
+
+        # Halt the ring on its only entry, every beat of which fails
+        await env.ring_setup(1)
+        entry = descriptor(env, layers=1, modulation=0, group_count=1)
+        env.place(entry, draw_groups(env.rng, entry))
+        env.ring_store(entry)
+        for errors in (env.slave.read_errors, env.model.read_errors):
+            errors.append((env.model.ring_entry(0), env.model.ring_entry(0) + cpe.DESCRIPTOR_BYTES, cpe.DECERR))
+        await env.ring_advance()
+        await wait_until(env, lambda: env.monitor.read_errors, 2000, "descriptor read error")
+        await env.cycles(16)
+        assert await env.read(pk.RING_CTRL) & cpe.RING_CTRL_HALTED, "ring not halted by the failing entry"
+
+        # Aim the first write error one cycle after the data error, then move it
+        delay, tried = 4, {}
+        for _ in range(5):
+            job, data, ring_last, write = await merge_attempt(env, delay)
+            hit = [cycle for cycle in both if cycle >= data]
+            tried[write - data] = hit[:2]
+            dut._log.info(
+                "job %d, write responses %d cycles after the read data: data error at cycle %d, descriptor read's "
+                "last beat %+d, first write error %+d, both fault queues held in cycles %s",
+                job.job_id, delay, data, ring_last - data, write - data, hit[:4],
+            )  # fmt: skip
+            assert ring_last == data + 1, f"descriptor read's last beat at cycle {ring_last}, data error at {data}"
+            if hit:
+                break
+            remaining = [offset for offset in (1, 0, 2, -1, 3) if offset not in tried]
+            delay += remaining[0] - (write - data)
+        assert any(tried.values()), f"the two fault queues never held a fault together, by write error offset: {tried}"
+        await env.check_registers()
+
+    await env.run(body(), 120000)
+
+
 # Descriptor ring
 
 
@@ -1483,6 +1634,8 @@ CASES = {
     "descriptor_read_error": None,
     "fault_capture_latency": None,
     "fault_capture_y_overflow": None,
+    "write_bursts_full": None,
+    "fault_merge_both_sides": None,
     "abort_flush_channel_packet": None,
     "abort_flush_re_packet": None,
     "abort_flush_between_groups": None,

@@ -214,9 +214,14 @@ The test suite passes with these items open. Each has its reason.
    behind the handset's tied-off CPE inputs stays in the netlist, and the cell count will
    be somewhat above that of a flat synthesis.
 6. The checkers' cover points are reported by `make coverage` but not checked against a
-   target. 167 of 245 were hit, counted per checker instance and build, and three cover statements were never
-   hit by any build: eight write bursts in flight on the AXI master, the DMA fault merge
-   taking faults from both sides in one cycle, and the QRD holding a group in every slot.
+   target. 167 of 245 were hit in the last run, counted per checker instance and build, and
+   three cover statements were never hit by any build. Eight write bursts in flight on the
+   AXI master and a fault in both queues of the DMA fault merge are now reached by
+   `test_top_cpe[write_bursts_full]` and `test_top_cpe[fault_merge_both_sides]`, which
+   check the checkers' own counts, but `make coverage` has not been rerun since. The QRD
+   holding a group in every one of its 16 slots is not reached from the ports of either top,
+   because nothing behind the QRD held its output in any run made to reach it, so at most
+   its latency over its interval (11 groups in the CPE, 12 in the handset) was inside it.
 7. Six mutants are proved equivalent by eqy at reduced array sizes (NR 2 and NT_MAX 2 or
    4), not at the shipped sizes. Each proof file gives its sizes and why they are enough.
    M31 is waived, because its extra pipeline beat after reset is dropped by idle sorters
