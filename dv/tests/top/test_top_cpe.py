@@ -1131,7 +1131,7 @@ async def fault_merge_both_sides(dut):
 
         # Aim the first write error one cycle after the data error, then move it
         delay, tried = 4, {}
-        for _ in range(5):
+        for attempt in range(5):
             job, data, ring_last, write = await merge_attempt(env, delay)
             hit = [cycle for cycle in both if cycle >= data]
             tried[write - data] = hit[:2]
@@ -1141,7 +1141,7 @@ async def fault_merge_both_sides(dut):
                 job.job_id, delay, data, ring_last - data, write - data, hit[:4],
             )  # fmt: skip
             assert ring_last == data + 1, f"descriptor read's last beat at cycle {ring_last}, data error at {data}"
-            if hit:
+            if hit or attempt == 4:
                 break
             remaining = [offset for offset in (1, 0, 2, -1, 3) if offset not in tried]
             delay += remaining[0] - (write - data)
