@@ -160,7 +160,9 @@ built on cocotbext-axi's channel models rather than ``AxiRam``, because ``AxiRam
 one burst at a time. It returns read data a fixed number of cycles after each AR
 handshake, so many bursts can be in flight, throttles all five channels at random,
 answers SLVERR or DECERR for beats inside error ranges and stores no write beat inside
-one, and can hold write responses back. After every case each line that the model
+one, and can hold write responses and read data back. It can also send a descriptor
+read around a held data beat, which interleaves the two read IDs as AXI allows. After
+every case each line that the model
 predicts must be in memory bit for bit, every LLR must be inside its job's clip, and no
 other line may have been written. A port monitor checks every cycle that requests and
 write beats stay offered until taken, that ``wvalid`` stays high inside a burst, that no
@@ -199,6 +201,14 @@ Case                                Purpose
 ``abort_flush_between_groups``      The same, aborted once group 0 is read whole
 ``abort_drained_read_error``        Error response on a read in flight at an abort, captured as
                                     BUS_ERROR of the group read, which no group carries
+``abort_held_re_buffer_full``       Every write response held until ingest stops on a full RE
+                                    buffer, then the job of 40 one-layer QPSK groups is aborted
+                                    inside an RE packet, with the next group's channel packet
+                                    begun and not yet matched. A job with the same ID follows
+``abort_held_unissued_reads``       The same with 4-RB groups, aborted inside an RE packet whose
+                                    later reads the DMA had not yet issued
+``abort_held_context_wait``         The same with a read error on every group, so that all 32
+                                    contexts are held and a read group waits for one at the abort
 ``completion_after_last_response``  No record or interrupt while the last status block's response
                                     is held, an abort then is not found, and a late error
                                     response on the last LLR burst gives BUS_ERROR (DR7)
@@ -211,6 +221,13 @@ Case                                Purpose
 ``fault_capture_y_overflow``        One received sample that overflows after the exponent shift,
                                     in the last RE of the last of six K=16 groups of 4 RBs,
                                     captured within 2,000 cycles of the R handshake of its beat
+``write_bursts_full``               Every write response held while 8-layer 64-QAM groups leave:
+                                    8 write bursts in flight for 400 cycles, counted at the ports
+                                    and by the AXI checker, and no ninth address offered
+``fault_merge_both_sides``          A data read error and a write error answered so that they
+                                    reach the DMA fault merge in one cycle, and a failing
+                                    descriptor read and a second write error in the next, so that
+                                    both of its fault queues hold a fault
 ``ring_wrap_size_1``,               Ring wrap at both sizes, with placeholders filling the 256
 ``ring_wrap_size_256``              entries
 ``ring_tail_during_fetch``          RING_TAIL written while a descriptor read is in flight
@@ -246,6 +263,17 @@ the aborted job is not pushed within 4,000 cycles while the data is held, the ca
 violation, releases the data and runs to the end. On the default seed ingest has taken the
 header of every packet that the DMA had begun by the time the abort acts, so these cases
 also pass on a design that drops such packets at ingest without the flush.
+
+In the ``abort_held`` cases the memory holds every write response, so the LLR output stops
+and ingest soon stops taking input. The case waits until neither stream has moved for 400
+cycles and aborts there. From the same checker handshakes it checks that the RE stream
+offers a payload beat of a begun packet of the job, untaken from the ABORT write until the
+abort acts, and then, by case, that the next group's channel packet is begun and held,
+that the DMA has not issued every read of the held RE packet, or that all 32 contexts are
+held. Every packet of the job begun by then must be sent whole, and none may begin after
+it. A header that is offered and not taken at the abort is not reached. In every stall
+seen ingest had already taken the header and the first payload beat of the packet it
+stopped on.
 
 The specification bounds fault capture from the block accepting the input beat. In the
 CPE the block accepts a beat at its R handshake, because ``m_axi_rready`` is always high,
@@ -494,7 +522,12 @@ Checker cover points hit, counted per build      167 of 245   ``make coverage``
 ================================================ ============ ============================
 
 A cover point is counted for each checker instance in each build that compiles it, so
-the total counts most cover statements several times. Three cover
-statements were never hit by any build: eight write bursts in flight on the AXI master,
-the DMA fault merge taking a read-side and a write-side fault in one cycle, and the QRD
-holding a group in every one of its slots.
+the total counts most cover statements several times. The count in the table was measured
+before ``write_bursts_full`` and ``fault_merge_both_sides`` were added, when three cover
+statements were never hit by any build. These two cases now reach eight write bursts in
+flight on the AXI master and a fault in both queues of the DMA fault merge, and each
+checks the checker's own count. ``make coverage`` has not been rerun since. The third, the
+QRD holding a group in every one of its 16 slots, is not reached from the ports of either
+top. In top-level runs made to reach it, which held the LLR output or fed groups at the
+QRD's rate and are not kept in the suite, its output was never held, so it held at most 11
+groups in the CPE and 12 in the handset, its latency over its interval.

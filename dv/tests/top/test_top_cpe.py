@@ -9,7 +9,16 @@ import pytest
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 import pmd_sim
-from pmd_cpe_env import BEAT_BYTES, READ_ID_RING, CpeEnv, IngestProbe, draw_groups
+from pmd_cpe_env import (
+    BEAT_BYTES,
+    DESCRIPTOR_BEATS,
+    READ_ID_RING,
+    WRITE_BURSTS_MAX,
+    CpeEnv,
+    IngestProbe,
+    draw_groups,
+    find_instance,
+)
 from pmd_env import (
     cycle_now,
     model_flags,
@@ -565,6 +574,142 @@ async def abort_flush_between_groups(dut):
     await abort_flush_case(dut, "between groups")
 
 
+# Abort with ingest held by the block
+
+
+def held_input_job(env, point):
+    """A job of small groups whose input ingest stops taking once the LLR writes are held."""
+    rbs = 4 if point == "RE reads not issued" else 2
+    count = 48 if point == "context wait" else 40
+    job = descriptor(env, layers=1, modulation=0, group_rbs=rbs, group_count=count)
+    env.place(job, draw_groups(env.rng, job), near_page_end=False)
+    if point == "context wait":
+        # Fail one channel line of every group, so that every group takes a context with no
+        # REs, and the contexts run out before the RE buffer fills
+        for index in range(count):
+            line = job.channel_addr + index * cpe.channel_bytes(job.layers)
+            for errors in (env.slave.read_errors, env.model.read_errors):
+                errors.append(error_range(line, cpe.SLVERR))
+    return job
+
+
+def issued_beats(env, start, size):
+    """Beats of the group read bursts issued so far inside [start, start + size)."""
+    return sum(
+        beats
+        for _, identifier, address, beats in env.monitor.reads
+        if identifier == 0 and start <= address < start + size
+    )
+
+
+def check_held_point(env, job, point, held):
+    """Check that ingest held the job's input at the abort as the point needs, and describe it."""
+    probe = env.probe
+    first, act = env.abort_cycle, env.abort_cycle + 2
+    stalls = {name: probe.stalled(name, first, act) for name in ("ch", "re")}
+    shown = ", ".join(
+        f"{name} beat {stall['beat']} of group {stall['group']} offered untaken from cycle {stall['first']}"
+        if stall
+        else f"{name} not held"
+        for name, stall in stalls.items()
+    )
+    held_re = stalls["re"]
+    assert held_re and held_re["job_id"] == job.job_id and held_re["beat"] > 0, (
+        f"{point}: RE stream not held inside a begun packet of job {job.job_id} through the abort: {shown}"
+    )
+    group = held_re["group"]
+    if point == "RE buffer full":
+        # The next group's channel packet is begun, and ingest cannot have matched it,
+        # because its RE header has not been taken
+        held_ch = stalls["ch"]
+        assert held_ch and held_ch["group"] == group + 1 and held_ch["beat"] > 0, (
+            f"{point}: channel packet of group {group + 1} not begun and held at the abort: {shown}"
+        )
+    elif point == "RE reads not issued":
+        issued = issued_beats(env, job.re_addr + group * cpe.re_bytes(job.res), cpe.re_bytes(job.res))
+        whole = cpe.re_bytes(job.res) // BEAT_BYTES
+        assert issued < whole, f"{point}: every read of RE packet {group} issued before the abort ({issued} beats)"
+        shown += f", {issued} of the packet's {whole} beats requested"
+    else:
+        assert held == pk.CONTEXTS, f"{point}: {held} contexts held at the abort, expected {pk.CONTEXTS}: {shown}"
+        shown += f", {held} contexts held"
+    return shown
+
+
+async def abort_held_input(env, point):
+    """Hold every write response until ingest stops taking the job's input, abort the job
+    there, then run a job that reuses its ID."""
+    dut = env.dut
+    env.slave.hold_writes(True)
+    aborted = held_input_job(env, point)
+    await env.submit(aborted)
+
+    # Wait until neither stream has moved for a while
+    probe = env.probe
+    quiet = lambda: probe.packets["re"] and cycle_now() - max(probe.last_taken.values()) > 400  # noqa: E731
+    await wait_until(env, quiet, 40000, "ingest held")
+    held = int(probe.checker.held.value)
+    await env.abort(aborted.job_id, started=True)
+    await env.cycles(8)
+    shown = check_held_point(env, aborted, point, held)
+    waits = probe.header_waits("ch", aborted.job_id) + probe.header_waits("re", aborted.job_id)
+    dut._log.info(
+        "%s: job %d aborted, %s, %d header beats of the job ever offered untaken",
+        point, aborted.job_id, shown, len(waits),
+    )  # fmt: skip
+
+    # Let the held groups leave
+    env.slave.hold_writes(False)
+    await env.wait_records(1)
+    counts = env.settle_abort(aborted.job_id)
+    dut._log.info(ABORT_SUMMARY, aborted.job_id, *counts)
+    await env.pop_available()
+    late = job_reads(env, aborted, after=env.abort_cycle + ABORT_REACTION)
+    assert not late, f"{len(late)} reads of the aborted job issued after the abort, first at cycle {late[0][0]}"
+
+    # Every packet begun by the abort was sent whole, and none was begun after it
+    act = env.abort_cycle + 2
+    for name in ("ch", "re"):
+        packets = [packet for packet in probe.packets[name] if packet["job_id"] == aborted.job_id]
+        short = [packet for packet in packets if packet["start"] <= act and packet["beats"] != packet["length"] + 1]
+        assert not short, f"{name} packets begun before the abort and not sent whole: {short}"
+        later = [packet for packet in packets if packet["start"] > act]
+        assert not later, f"{name} packets of the aborted job begun after the abort: {later}"
+
+    # Run a job with the same ID, which must read only once the aborted job's reads are answered
+    following = descriptor(env, job_id=aborted.job_id, layers=6, modulation=2, group_rbs=2, group_count=2)
+    await env.start_job(following)
+    await env.drain()
+    lines = set(job_lines(aborted, range(aborted.group_count)))
+    answered = [cycle for cycle, address in env.monitor.reads_done if address in lines]
+    first = job_reads(env, following)[0][0]
+    assert first > max(answered), f"job {following.job_id} read at cycle {first}, before the answer at {max(answered)}"
+    fault = pk.FAULT_BUS_ERROR if point == "context wait" else pk.FAULT_ABORTED
+    await env.check_registers(exact_first=(fault, aborted.job_id, 0))
+    dut._log.info("%s: job %d with the same ID bit-exact, its first read at cycle %d", point, following.job_id, first)
+
+
+async def abort_held_input_case(dut, point):
+    env = await start(dut, read_latency=16)
+    env.probe = IngestProbe(dut)
+    await env.run(abort_held_input(env, point), 120000)
+
+
+@cocotb.test()
+async def abort_held_re_buffer_full(dut):
+    await abort_held_input_case(dut, "RE buffer full")
+
+
+@cocotb.test()
+async def abort_held_unissued_reads(dut):
+    await abort_held_input_case(dut, "RE reads not issued")
+
+
+@cocotb.test()
+async def abort_held_context_wait(dut):
+    await abort_held_input_case(dut, "context wait")
+
+
 @cocotb.test()
 async def abort_drained_read_error(dut):
     # Fail a read that is in flight at the abort, so that its data is drained after it
@@ -803,7 +948,7 @@ async def fault_capture_latency(dut):
         env.place(entry, draw_groups(env.rng, entry))
         env.ring_store(entry)
         for errors in (env.slave.read_errors, env.model.read_errors):
-            errors.append(error_range(env.model.ring_entry(0), cpe.DECERR))
+            errors.append((env.model.ring_entry(0), env.model.ring_entry(0) + cpe.DESCRIPTOR_BYTES, cpe.DECERR))
         latencies["RING_FETCH"] = await measure_capture(
             env, "RING_FETCH", (pk.FAULT_RING_FETCH, 0, 0), env.ring_advance, env.monitor.read_errors
         )
@@ -862,6 +1007,148 @@ async def fault_capture_y_overflow(dut):
         assert raised - taken <= FAULT_BOUND, f"captured {raised - taken} cycles after the sample was read"
 
     await env.run(body(), 60000)
+
+
+# Outstanding writes and the DMA fault merge
+
+
+@cocotb.test()
+async def write_bursts_full(dut):
+    # Hold every write response while 8-layer 64-QAM groups leave, so that their LLR
+    # bursts pile up to the limit
+    env = await start(dut)
+    checker = find_instance(dut.u_top, "u_axi_checker")
+
+    async def body():
+        env.slave.hold_writes(True)
+        job = descriptor(env, layers=8, modulation=2, group_rbs=2, group_count=3)
+        await env.start_job(job)
+        full = lambda: len(env.monitor.writes_waiting) >= WRITE_BURSTS_MAX  # noqa: E731
+        await wait_until(env, full, 40000, f"{WRITE_BURSTS_MAX} write bursts in flight")
+        reached = cycle_now()
+
+        # Stay at the limit with the responses held, seen from the ports and by the checker
+        for _ in range(400):
+            await FallingEdge(dut.clk)
+            await ReadOnly()
+            counted = int(checker.writes.value)
+            assert counted == WRITE_BURSTS_MAX, f"checker counts {counted} write bursts in flight"
+            assert not int(dut.m_axi_awvalid.value), "write address offered with 8 bursts in flight"
+        await RisingEdge(dut.clk)
+        assert env.monitor.max_writes == WRITE_BURSTS_MAX, f"at most {env.monitor.max_writes} write bursts in flight"
+        dut._log.info("%d write bursts in flight from cycle %d, no ninth offered", WRITE_BURSTS_MAX, reached)
+
+        env.slave.hold_writes(False)
+        await env.drain()
+        await env.check_registers()
+
+    await env.run(body(), 60000)
+
+
+async def merge_attempt(env, delay):
+    """Fail the first RE beat of group 2 and the last LLR burst of group 0 and first of
+    group 1, hold the answers, then send a failing descriptor read around the failing
+    data beat and release the write responses delay cycles after the read data.
+    Returns the job and the port cycles of the data error, the descriptor read's last
+    beat and the first write error."""
+    dut = env.dut
+    job = descriptor(env, layers=8, modulation=2, group_rbs=2, group_count=3)
+    env.place(job, draw_groups(env.rng, job), near_page_end=False)
+    read_line = job.re_addr + 2 * cpe.re_bytes(job.res)
+    write_lines = [cpe.status_address(job, 0) - BEAT_BYTES, cpe.group_base(job, 1)]
+    for errors in (env.slave.read_errors, env.model.read_errors):
+        errors.append(error_range(read_line, cpe.SLVERR))
+    for errors in (env.slave.write_errors, env.model.write_errors):
+        errors += [error_range(line, cpe.SLVERR) for line in write_lines]
+    env.slave.gate_reads(lambda line: line == read_line)
+    env.slave.hold_writes(True, write_lines[:1])
+    await env.submit(job)
+    waiting = lambda: env.slave.gated_at == read_line and write_lines[1] in env.slave.taken  # noqa: E731
+    await wait_until(env, waiting, 40000, "held data error and write errors")
+
+    # Read the failing ring entry again, which queues its read behind the held data
+    ring_reads = len([read for read in env.monitor.reads if read[1] == READ_ID_RING])
+    await env.write(pk.RING_CTRL, cpe.RING_CTRL_HALTED)
+    env.model.clear_halted()
+    issued = lambda: len([read for read in env.monitor.reads if read[1] == READ_ID_RING]) > ring_reads  # noqa: E731
+    await wait_until(env, issued, 2000, "descriptor read")
+    await env.cycles(2 * env.slave.read_latency)
+
+    # Release the read data with the descriptor read around it, then the write responses
+    monitor = env.monitor
+    reads, writes = len(monitor.read_errors), len(monitor.write_errors)
+    await FallingEdge(dut.clk)
+    if delay >= 0:
+        env.slave.release_reads(ring_around=True)
+        await env.cycles(delay)
+        env.slave.hold_writes(False)
+    else:
+        env.slave.hold_writes(False)
+        await env.cycles(-delay)
+        env.slave.release_reads(ring_around=True)
+    beats = DESCRIPTOR_BEATS + 1
+    answered = lambda: (  # noqa: E731
+        len(monitor.read_errors) >= reads + beats and len(monitor.write_errors) >= writes + 2
+    )
+    await wait_until(env, answered, 2000, "every error answer")
+    data = next(cycle for cycle, identifier in monitor.read_errors[reads:] if identifier == 0)
+    ring_last = [cycle for cycle, identifier in monitor.read_errors[reads:] if identifier == READ_ID_RING][-1]
+    await env.drain()
+    return job, data, ring_last, monitor.write_errors[writes]
+
+
+@cocotb.test()
+async def fault_merge_both_sides(dut):
+    # Only a RING_FETCH can wait on the read side, behind a write BUS_ERROR of lower code.
+    # A data BUS_ERROR and a write BUS_ERROR meet first, so the write fault waits, and in
+    # the next cycle the RING_FETCH and a second write fault arrive. The write answers
+    # are moved until both queues hold a fault in one cycle.
+    env = await start(dut)
+    merge = find_instance(dut.u_top, "u_dma_fault_merge_checker")
+    both = []
+
+    async def watch():
+        while True:
+            await FallingEdge(dut.clk)
+            await ReadOnly()
+            if int(merge.read_count.value) and int(merge.write_count.value):
+                both.append(cycle_now())
+
+    async def body():
+        cocotb.start_soon(watch())
+
+        # Halt the ring on its only entry, every beat of which fails
+        await env.ring_setup(1)
+        entry = descriptor(env, layers=1, modulation=0, group_count=1)
+        env.place(entry, draw_groups(env.rng, entry))
+        env.ring_store(entry)
+        for errors in (env.slave.read_errors, env.model.read_errors):
+            errors.append((env.model.ring_entry(0), env.model.ring_entry(0) + cpe.DESCRIPTOR_BYTES, cpe.DECERR))
+        await env.ring_advance()
+        await wait_until(env, lambda: env.monitor.read_errors, 2000, "descriptor read error")
+        await env.cycles(16)
+        assert await env.read(pk.RING_CTRL) & cpe.RING_CTRL_HALTED, "ring not halted by the failing entry"
+
+        # Aim the first write error one cycle after the data error, then move it
+        delay, tried = 4, {}
+        for attempt in range(5):
+            job, data, ring_last, write = await merge_attempt(env, delay)
+            hit = [cycle for cycle in both if cycle >= data]
+            tried[write - data] = hit[:2]
+            dut._log.info(
+                "job %d, write responses %d cycles after the read data: data error at cycle %d, descriptor read's "
+                "last beat %+d, first write error %+d, both fault queues held in cycles %s",
+                job.job_id, delay, data, ring_last - data, write - data, hit[:4],
+            )  # fmt: skip
+            assert ring_last == data + 1, f"descriptor read's last beat at cycle {ring_last}, data error at {data}"
+            if hit or attempt == 4:
+                break
+            remaining = [offset for offset in (1, 0, 2, -1, 3) if offset not in tried]
+            delay += remaining[0] - (write - data)
+        assert any(tried.values()), f"the two fault queues never held a fault together, by write error offset: {tried}"
+        await env.check_registers()
+
+    await env.run(body(), 120000)
 
 
 # Descriptor ring
@@ -1347,10 +1634,15 @@ CASES = {
     "descriptor_read_error": None,
     "fault_capture_latency": None,
     "fault_capture_y_overflow": None,
+    "write_bursts_full": None,
+    "fault_merge_both_sides": None,
     "abort_flush_channel_packet": None,
     "abort_flush_re_packet": None,
     "abort_flush_between_groups": None,
     "abort_drained_read_error": None,
+    "abort_held_re_buffer_full": None,
+    "abort_held_unissued_reads": None,
+    "abort_held_context_wait": None,
     "ring_busy": None,
     "ring_move": None,
     "ring_wrap_size_1": None,

@@ -218,9 +218,14 @@ The test suite passes with these items open. Each has its reason.
    queue's checker, formal harness and unit test drive these inputs in the handset
    configuration too, so cutting them there needs the same parameter in all three.
 6. The checkers' cover points are reported by `make coverage` but not checked against a
-   target. 167 of 245 were hit, counted per checker instance and build, and three cover statements were never
-   hit by any build: eight write bursts in flight on the AXI master, the DMA fault merge
-   taking faults from both sides in one cycle, and the QRD holding a group in every slot.
+   target. 167 of 245 were hit in the last run, counted per checker instance and build, and
+   three cover statements were never hit by any build. Eight write bursts in flight on the
+   AXI master and a fault in both queues of the DMA fault merge are now reached by
+   `test_top_cpe[write_bursts_full]` and `test_top_cpe[fault_merge_both_sides]`, which
+   check the checkers' own counts, but `make coverage` has not been rerun since. The QRD
+   holding a group in every one of its 16 slots is not reached from the ports of either top,
+   because nothing behind the QRD held its output in any run made to reach it, so at most
+   its latency over its interval (11 groups in the CPE, 12 in the handset) was inside it.
 7. Six mutants are proved equivalent by eqy at reduced array sizes (NR 2 and NT_MAX 2 or
    4), not at the shipped sizes. Each proof file gives its sizes and why they are enough.
    M31 is waived, because its extra pipeline beat after reset is dropped by idle sorters
@@ -240,10 +245,14 @@ The test suite passes with these items open. Each has its reason.
     unless it has enough groups to hide one read latency and the write of its last status
     block (interface specification, Abort in the CPE). Back-to-back one-group jobs of 8
     layers, 64-QAM and 2 RBs are the case the design review worked through.
-13. The CPE abort cases (`test_top_cpe[abort_flush_*]`) abort while every packet that the
-    DMA has begun has its header taken by ingest. A header that is offered but not yet
-    taken at the abort, the state that the ingest flush exists for, is reached by
-    `test_ingest` abort_flush at unit level only.
+13. A header that the DMA offers and ingest has not taken at an abort, the state that the
+    ingest flush exists for, is reached by `test_ingest` abort_flush at unit level only.
+    At the CPE top no header beat was offered untaken in any run made to reach it, because
+    whenever ingest stopped it had taken the header and the first payload beat of the
+    packet it stopped on. The `abort_flush_*` cases abort while read data is held, and the
+    `abort_held_*` cases abort while the block itself holds ingest: inside an RE packet with
+    the next channel packet begun and not matched, inside an RE packet whose later reads
+    were never issued, and with every context held.
 14. The DMA's AXI rules (valid held until ready, burst limits, the 4 KB rule) are checked
     in simulation by `pmd_axi_checker` and the CPE port monitor, and not proved. The DMA
     proofs start in reset and stay out of it, so a reset in mid-traffic is covered by
