@@ -137,6 +137,7 @@ Layout through the stock flow, with the same configuration and constraints:
 | --- | --- | --- | --- | --- | --- |
 | `pmd_select` (handset) | 10k | 0, no unrouted net | +603 / +831 ps | +30 / +52 ps | `make pnr SYNTH_TOP=pmd_select_tb CORE_UTILIZATION=30` |
 | `pmd_regs` and `pmd_job_queue` (handset) | 11.8k | 0, no unrouted net | +151 / +578 ps | +37 / +39 ps | `make pnr SYNTH_TOP=pmd_job_queue_tb CORE_UTILIZATION=30` |
+| `pmd_ram_1r1w`, 256 x 128 on four fakeregfile 128x64 | 1.4k and 4 macros | 0, no unrouted net | +1,071 / +1,314 ps | +8.5 / +28 ps | `make pnr SYNTH_TOP=pmd_ram_1r1w SYNTH_PARAMS="DEPTH 256 WIDTH 128" SYNTH_NAME=pmd_ram_1r1w_macro` |
 
 Each run names the unit's sources and its test wrapper in `SYNTH_FILES`, as the unit's
 test lists them. `pmd_dma` has interface ports, so it is synthesized through a flat-port
@@ -197,10 +198,11 @@ The test suite passes with these items open. Each has its reason.
    stayed at 5.8 GB. `make synth` of `pmd_top_cpe` was not started. The cells, area and
    setup slack of the full tops are therefore unknown, and no setup path of a full top has
    been seen or fixed.
-2. Layout: only `pmd_select` and the register file with the job queue have been laid out.
-   `make pnr` of `pmd_lmmse_llr_tb` reached detailed routing and was killed when the
-   machine ran out of memory while other builds ran. No macro has been placed, and the
-   gate-level simulation of a routed netlist has not been run.
+2. Layout: only `pmd_select`, the register file with the job queue and one RAM wrapper on
+   four macros have been laid out. `make pnr` of `pmd_lmmse_llr_tb` reached detailed
+   routing and was killed when the machine ran out of memory while other builds ran. No
+   unit with macros and logic together has been placed, and the gate-level simulation of
+   a routed netlist has not been run.
 3. Arrays above 4,096 bits are on the ASAP7 fakeram and fakeregfile macros, but the
    packer's group fields, the RE issue's context copy and the narrower K-best row stores
    stay in flops because each is 4,096 bits or fewer (see the storage table in
