@@ -40,6 +40,8 @@ Core ports
 
 Both tops instantiate ``pmd_core`` with the same ports. The CPE top places ``pmd_dma``
 between the core and the AXI4 master, and the handset top wires the core to its streams.
+The master's pins are mapped onto ``pmd_axi_if`` by ``pmd_axi_write_port`` and
+``pmd_axi_read_port``, which the DMA unit testbenches use as well.
 
 ================ ==================== ==================================================
 Port             Interface            Use
@@ -311,8 +313,9 @@ the others are open.
 CPE DMA read side
 -----------------
 
-``pmd_dma`` connects its units to the AXI4 master port. The read side fetches descriptors
-and turns each group's channel and RE buffers into the packets that ingest takes.
+``pmd_dma`` takes the read channels of the AXI4 master on one port and the write channels
+on another. The read side (``pmd_dma_read_side``) fetches descriptors and turns each
+group's channel and RE buffers into the packets that ingest takes.
 
 ======================== ============================ ==============================================
 Module                   File                         Role
@@ -324,6 +327,7 @@ Module                   File                         Role
                                                       payload beats (one per stream)
 ``pmd_dma_arbiter``      ``pmd_dma_arbiter.sv``       AR channel shared by ID, R routed by ID
 ``pmd_dma_fault_merge``  ``pmd_dma_fault_merge.sv``   One DMA fault per cycle
+``pmd_dma_read_side``    ``pmd_dma_read_side.sv``     Ring, read engine, arbiter and fault merge
 ``pmd_dma_write``        ``pmd_dma_write*.sv``        LLR and status writes, group retirement
 ======================== ============================ ==============================================
 

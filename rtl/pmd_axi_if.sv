@@ -139,6 +139,51 @@ interface pmd_axi_if (
       output rready
   );
 
+  // Write channels from the slave side, for the pin adapter
+  modport write_slave(
+      input awid,
+      input awaddr,
+      input awlen,
+      input awsize,
+      input awburst,
+      input awlock,
+      input awcache,
+      input awprot,
+      input awqos,
+      input awvalid,
+      output awready,
+      input wdata,
+      input wstrb,
+      input wlast,
+      input wvalid,
+      output wready,
+      output bid,
+      output bresp,
+      output bvalid,
+      input bready
+  );
+
+  // Read channels from the slave side, for the pin adapter
+  modport read_slave(
+      input arid,
+      input araddr,
+      input arlen,
+      input arsize,
+      input arburst,
+      input arlock,
+      input arcache,
+      input arprot,
+      input arqos,
+      input arvalid,
+      output arready,
+      output rid,
+      output rdata,
+      output rresp,
+      output rlast,
+      output rvalid,
+      input rready
+  );
+
   modport monitor(
       input awid,
       input awaddr,

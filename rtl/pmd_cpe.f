@@ -72,5 +72,8 @@ rtl/pmd_dma_write_burst.sv
 rtl/pmd_dma_write_track.sv
 rtl/pmd_dma_write.sv
 rtl/pmd_dma_fault_merge.sv
+rtl/pmd_dma_read_side.sv
 rtl/pmd_dma.sv
+rtl/pmd_axi_write_port.sv
+rtl/pmd_axi_read_port.sv
 rtl/pmd_top_cpe.sv

@@ -81,4 +81,8 @@ module pmd_dma_arbiter
   assign data_r.error = r_error;
   assign data_r.last  = r_last;
 
+  // SLVERR and DECERR both count as errors
+  logic unused_response;
+  assign unused_response = axi.rresp[0];
+
 endmodule

@@ -121,49 +121,16 @@ module pmd_top_cpe
       .rst_n(rst_n)
   );
 
-  // Map the write channels
-  assign m_axi_awid    = axi.awid;
-  assign m_axi_awaddr  = axi.awaddr;
-  assign m_axi_awlen   = axi.awlen;
-  assign m_axi_awsize  = axi.awsize;
-  assign m_axi_awburst = axi.awburst;
-  assign m_axi_awlock  = axi.awlock;
-  assign m_axi_awcache = axi.awcache;
-  assign m_axi_awprot  = axi.awprot;
-  assign m_axi_awqos   = axi.awqos;
-  assign m_axi_awvalid = axi.awvalid;
-  assign axi.awready   = m_axi_awready;
+  // AXI4 master pins
+  pmd_axi_write_port u_axi_write_port (
+      .axi(axi),
+      .*
+  );
 
-  assign m_axi_wdata   = axi.wdata;
-  assign m_axi_wstrb   = axi.wstrb;
-  assign m_axi_wlast   = axi.wlast;
-  assign m_axi_wvalid  = axi.wvalid;
-  assign axi.wready    = m_axi_wready;
-
-  assign axi.bid       = m_axi_bid;
-  assign axi.bresp     = m_axi_bresp;
-  assign axi.bvalid    = m_axi_bvalid;
-  assign m_axi_bready  = axi.bready;
-
-  // Map the read channels
-  assign m_axi_arid    = axi.arid;
-  assign m_axi_araddr  = axi.araddr;
-  assign m_axi_arlen   = axi.arlen;
-  assign m_axi_arsize  = axi.arsize;
-  assign m_axi_arburst = axi.arburst;
-  assign m_axi_arlock  = axi.arlock;
-  assign m_axi_arcache = axi.arcache;
-  assign m_axi_arprot  = axi.arprot;
-  assign m_axi_arqos   = axi.arqos;
-  assign m_axi_arvalid = axi.arvalid;
-  assign axi.arready   = m_axi_arready;
-
-  assign axi.rid       = m_axi_rid;
-  assign axi.rdata     = m_axi_rdata;
-  assign axi.rresp     = m_axi_rresp;
-  assign axi.rlast     = m_axi_rlast;
-  assign axi.rvalid    = m_axi_rvalid;
-  assign m_axi_rready  = axi.rready;
+  pmd_axi_read_port u_axi_read_port (
+      .axi(axi),
+      .*
+  );
 
   pmd_core #(
       .NR         (NR_CPE),
@@ -200,7 +167,8 @@ module pmd_top_cpe
   pmd_dma u_dma (
       .clk         (clk),
       .rst_n       (rst_n),
-      .axi         (axi),
+      .axi_read    (axi),
+      .axi_write   (axi),
       .ring        (ring),
       .job         (job),
       .flush       (flush),

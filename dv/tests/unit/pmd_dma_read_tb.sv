@@ -78,7 +78,7 @@ module pmd_dma_read_tb
     output logic [GROUP_IDX_W-1:0] fault_group_index
 );
 
-  pmd_axi_if bus (
+  pmd_axi_if axi (
       .clk  (clk),
       .rst_n(rst_n)
   );
@@ -108,30 +108,6 @@ module pmd_dma_read_tb
       .clk  (clk),
       .rst_n(rst_n)
   );
-  pmd_dma_ar_if ring_ar (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  pmd_dma_ar_if data_ar (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  pmd_dma_r_if ring_r (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  pmd_dma_r_if data_r (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  pmd_fault_if ring_fault (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-  pmd_fault_if read_fault (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
   pmd_fault_if write_fault (
       .clk  (clk),
       .rst_n(rst_n)
@@ -141,65 +117,25 @@ module pmd_dma_read_tb
       .rst_n(rst_n)
   );
 
-  // Units under test
-  pmd_dma_ring u_ring (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .ring (ring),
-      .ar   (ring_ar),
-      .r    (ring_r),
-      .fault(ring_fault)
-  );
-
-  pmd_dma_read u_read (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .job  (job),
-      .flush(flush),
-      .ar   (data_ar),
-      .r    (data_r),
-      .ch   (ch),
-      .re   (re),
-      .fault(read_fault)
-  );
-
-  pmd_dma_arbiter u_arbiter (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .ring_ar(ring_ar),
-      .data_ar(data_ar),
-      .ring_r (ring_r),
-      .data_r (data_r),
-      .axi    (bus)
-  );
-
-  pmd_dma_fault_merge u_fault_merge (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .ring  (ring_fault),
-      .read  (read_fault),
-      .write (write_fault),
-      .merged(fault)
+  // Read side under test
+  pmd_dma_read_side u_read_side (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .axi        (axi),
+      .ring       (ring),
+      .job        (job),
+      .flush      (flush),
+      .ch         (ch),
+      .re         (re),
+      .write_fault(write_fault),
+      .fault      (fault)
   );
 
   // AXI read channels
-  assign m_axi_arid = bus.arid;
-  assign m_axi_araddr = bus.araddr;
-  assign m_axi_arlen = bus.arlen;
-  assign m_axi_arsize = bus.arsize;
-  assign m_axi_arburst = bus.arburst;
-  assign m_axi_arlock = bus.arlock;
-  assign m_axi_arcache = bus.arcache;
-  assign m_axi_arprot = bus.arprot;
-  assign m_axi_arqos = bus.arqos;
-  assign m_axi_arvalid = bus.arvalid;
-  assign bus.arready = m_axi_arready;
-  assign bus.rid = m_axi_rid;
-  assign bus.rdata = m_axi_rdata;
-  assign bus.rresp = m_axi_rresp;
-  assign bus.rlast = m_axi_rlast;
-  assign bus.rvalid = m_axi_rvalid;
-  assign m_axi_rready = bus.rready;
+  pmd_axi_read_port u_axi_read_port (
+      .axi(axi),
+      .*
+  );
 
   // Ring
   assign ring.enable = ring_enable;

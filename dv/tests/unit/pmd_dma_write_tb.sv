@@ -98,26 +98,10 @@ module pmd_dma_write_tb
   );
 
   // Write channels
-  assign m_axi_awid    = u_axi.awid;
-  assign m_axi_awaddr  = u_axi.awaddr;
-  assign m_axi_awlen   = u_axi.awlen;
-  assign m_axi_awsize  = u_axi.awsize;
-  assign m_axi_awburst = u_axi.awburst;
-  assign m_axi_awlock  = u_axi.awlock;
-  assign m_axi_awcache = u_axi.awcache;
-  assign m_axi_awprot  = u_axi.awprot;
-  assign m_axi_awqos   = u_axi.awqos;
-  assign m_axi_awvalid = u_axi.awvalid;
-  assign u_axi.awready = m_axi_awready;
-  assign m_axi_wdata   = u_axi.wdata;
-  assign m_axi_wstrb   = u_axi.wstrb;
-  assign m_axi_wlast   = u_axi.wlast;
-  assign m_axi_wvalid  = u_axi.wvalid;
-  assign u_axi.wready  = m_axi_wready;
-  assign u_axi.bid     = m_axi_bid;
-  assign u_axi.bresp   = m_axi_bresp;
-  assign u_axi.bvalid  = m_axi_bvalid;
-  assign m_axi_bready  = u_axi.bready;
+  pmd_axi_write_port u_axi_write_port (
+      .axi(u_axi),
+      .*
+  );
 
   // Read channels stay idle, with rready as the read side drives it
   assign u_axi.arid    = '0;

@@ -31,6 +31,8 @@ SOURCES = [
     "rtl/pmd_dma_stream.sv",
     "rtl/pmd_dma_read.sv",
     "rtl/pmd_dma_fault_merge.sv",
+    "rtl/pmd_dma_read_side.sv",
+    "rtl/pmd_axi_read_port.sv",
     "dv/sva/pmd_ram_checker.sv",
     "dv/sva/pmd_ram_1r1w_bind.sv",
     "dv/sva/pmd_dma_read_burst_checker.sv",
@@ -372,8 +374,8 @@ class Bench:
         if int(dut.fault_valid.value):
             self.faults.append((int(dut.fault_code.value), int(dut.fault_job_id.value),
                                 int(dut.fault_group_index.value), self.cycle))
-        self.read_side_valid.append(int(dut.ring_fault.valid.value) or
-                                    int(dut.read_fault.valid.value))
+        self.read_side_valid.append(int(dut.u_read_side.ring_fault.valid.value) or
+                                    int(dut.u_read_side.read_fault.valid.value))
         self.flush_busy[self.cycle] = int(dut.flush_busy.value)
         self.ring_busy[self.cycle] = int(dut.ring_busy.value)
         dut.ring_head_clear.value = int(self.head_clear)
@@ -513,7 +515,7 @@ async def _fetch_ring(bench, size, total, batch, release_every=1, tail_during_fe
             await _fill_ring(bench, base, size, room, written)
         await bench.step()
         # Publish one more entry while a descriptor read is in flight
-        if tail_during_fetch and int(bench.dut.u_ring.state.value) == 1 and \
+        if tail_during_fetch and int(bench.dut.u_read_side.u_ring.state.value) == 1 and \
                 len(written) < total and (bench.ring["tail"] - int(bench.dut.ring_head.value)) \
                 % (2 * size) < size:
             await _fill_ring(bench, base, size, 1, written)
@@ -582,7 +584,7 @@ async def ring_fetch(dut):
     base = bench.ring["base"]
     written = []
     await _fill_ring(bench, base, 256, 1, written)
-    await bench.run_until(lambda: int(dut.u_ring.state.value) == 1, 100, "fetch start")
+    await bench.run_until(lambda: int(dut.u_read_side.u_ring.state.value) == 1, 100, "fetch start")
     bench.release_every = 0
     bench.free_slots = 0
     await bench.run_until(lambda: int(dut.ring_submit_valid.value), 200, "descriptor held")
@@ -603,7 +605,7 @@ async def ring_fetch(dut):
     bench.release_every = 1
     bench.free_slots = SLOTS
     await _fill_ring(bench, base, 256, 3, written)
-    await bench.run_until(lambda: int(dut.u_ring.state.value) == 1, 100, "fetch start")
+    await bench.run_until(lambda: int(dut.u_read_side.u_ring.state.value) == 1, 100, "fetch start")
     bench.ring["enable"] = 0
     for _ in range(200):
         await bench.step()
@@ -841,7 +843,7 @@ async def _measure_rate(bench, latency):
         nonlocal peak
         while True:
             await FallingEdge(dut.clk)
-            peak = max(peak, int(dut.u_read.inflight_count.value))
+            peak = max(peak, int(dut.u_read_side.u_read.inflight_count.value))
 
     watcher = cocotb.start_soon(watch())
     first = {kind: len(bench.sinks[kind].packets) for kind in (CHANNEL, RE)}
@@ -981,10 +983,10 @@ async def abort_mid_job(dut):
     await _abort_case(
         bench, job, after,
         lambda: len(bench.sinks[RE].packets) > first_re and bench.sinks[RE].beats and
-        int(dut.u_read.issue.value) == 1, "burst_ready")
+        int(dut.u_read_side.u_read.issue.value) == 1, "burst_ready")
 
     # Abort while the RE stream waits for data of its begun packet that is still in flight
-    stream = dut.u_read.u_re_stream
+    stream = dut.u_read_side.u_read.u_re_stream
 
     def waiting():
         return (int(stream.state.value) == 2 and int(stream.beat_valid.value) == 0 and
@@ -1010,7 +1012,7 @@ async def reset_mid_traffic(dut):
     bench.job_pulse = job
     await bench.step()
     await bench.run_until(lambda: len(bench.sinks[CHANNEL].packets) >= 1 and
-                          int(dut.u_read.inflight_count.value) >= 3, 5000, "traffic")
+                          int(dut.u_read_side.u_read.inflight_count.value) >= 3, 5000, "traffic")
     stale = [r for r in bench.slave.requests if r["id"] == ID_DATA][-1]
 
     # Reset for three cycles; the memory abandons its bursts and the registers clear

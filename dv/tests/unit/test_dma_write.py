@@ -727,6 +727,7 @@ SOURCES = [
     "rtl/pmd_dma_write_burst.sv",
     "rtl/pmd_dma_write_track.sv",
     "rtl/pmd_dma_write.sv",
+    "rtl/pmd_axi_write_port.sv",
     "dv/sva/pmd_ram_checker.sv",
     "dv/sva/pmd_ram_1r1w_bind.sv",
     "dv/sva/pmd_axi_checker.sv",

@@ -129,7 +129,7 @@ and have not been rerun.
 | `pmd_qrd` (handset) | 483k | +487 ps | `make synth SYNTH_TOP=pmd_qrd_tb SYNTH_MEMORY_MAX_BITS=8192` |
 | `pmd_ram_1r1w`, 512 x 64 on four fakeregfile 128x64 | 515 | +1,346 ps | `make synth SYNTH_TOP=pmd_ram_1r1w SYNTH_PARAMS="DEPTH 512 WIDTH 64"` |
 | `pmd_ram_1r1w`, 32 x 159 on four fakeregfile 32x46 | 6 | +1,429 ps | `make synth SYNTH_TOP=pmd_ram_1r1w SYNTH_PARAMS="DEPTH 32 WIDTH 159"` |
-| `pmd_dma` (CPE), through `syn/pmd_dma_syn.sv` | 52,812 and 4 fakeregfile 64x64, 8,435 um^2 | +464 ps | `make synth SYNTH_TOP=pmd_dma_syn` |
+| `pmd_dma` (CPE), through `syn/pmd_dma_syn.sv` | 52,839 and 4 fakeregfile 64x64, 8,437 um^2 | +464 ps | `make synth SYNTH_TOP=pmd_dma_syn` |
 
 Layout through the stock flow, with the same configuration and constraints:
 
@@ -141,8 +141,11 @@ Layout through the stock flow, with the same configuration and constraints:
 Each run names the unit's sources and its test wrapper in `SYNTH_FILES`, as the unit's
 test lists them. `pmd_dma` has interface ports, so it is synthesized through a flat-port
 wrapper in `syn/`, with the DMA files of `rtl/pmd_cpe.f` and the package and interfaces
-they use. The test wrappers have wide flat ports, so the pin count sets the die
-size. The full design is far above 40,000 cells and is laid out unit by unit.
+they use. Note that slang can take `pmd_dma` itself as the top
+(`--allow-toplevel-iface-ports`), but it then gives every interface port its default
+parameters, so the LLR stream's `tuser` shrinks to one bit and logic is lost. The test
+wrappers have wide flat ports, so the pin count sets the die size. The full design is far
+above 40,000 cells and is laid out unit by unit.
 
 ### Full tops
 
