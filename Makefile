@@ -94,7 +94,7 @@ lint:
 	  fi
 	  echo "lint: no list names a top, linting the rtl/ collection instead"
 	  echo "lint: MULTITOP and UNUSEDPARAM are off here because no top uses every module and package item"
-	  run verilator --lint-only -Wall -Wno-MULTITOP -Wno-UNUSEDPARAM $(LINT_WAIVERS) $(RTL_COLLECTION) -f $(MACRO_LIST) || failed+=("verilator:collection")
+	  run verilator --lint-only -Wall -Wno-MULTITOP -Wno-UNUSEDPARAM -Irtl $(LINT_WAIVERS) $(RTL_COLLECTION) -f $(MACRO_LIST) || failed+=("verilator:collection")
 	  run slang --quiet $(RTL_COLLECTION) -f $(MACRO_LIST) || failed+=("slang:collection")
 	fi
 	if (( $${#failed[@]} )); then

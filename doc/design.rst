@@ -88,8 +88,10 @@ A RAM wrapper of 4,096 bits or fewer keeps its array in flops. A larger one is b
 ASAP7 memory macros, ``pmd_ram_sp`` from the one-port fakeram7 and fakeram macros and
 ``pmd_ram_1r1w`` from the 1R1W fakeregfile macros. The wrapper takes the macro that leaves
 the fewest bits unused, then the one that needs the fewest tiles, and tiles it in depth
-and width (``pmd_ram_sp_tile``, ``pmd_ram_1r1w_tile``). The bits of a word above the
-wrapper width are left unconnected.
+and width (``pmd_ram_sp_tile``, ``pmd_ram_1r1w_tile``). Both wrappers include this choice
+from ``rtl/pmd_ram_macro.svh`` and apply it to their own macro tables, so a tool that
+reads the wrappers needs ``rtl/`` on its include path (the file lists give it). The bits
+of a word above the wrapper width are left unconnected.
 
 Both mappings behave the same at the wrapper ports. Read data appears in the cycle after
 the read and holds until the next read. A read of the word being written in the same

@@ -1,4 +1,5 @@
 // top: pmd_top_cpe
++incdir+rtl
 rtl/pmd_pkg.sv
 rtl/pmd_axis_if.sv
 rtl/pmd_axi_if.sv

@@ -1,4 +1,5 @@
 // top: pmd_top_hs
++incdir+rtl
 rtl/pmd_pkg.sv
 rtl/pmd_axis_if.sv
 rtl/pmd_ctrl_if.sv

@@ -13,6 +13,9 @@ REPO_ROOT = Path(__file__).resolve().parents[2]
 SIM_ROOT = REPO_ROOT / "build" / "sim"
 LINT_WAIVERS = REPO_ROOT / "rtl" / "lint_waivers.vlt"
 
+# Every build finds the headers of rtl/, because a test names only .sv files
+RTL_INCLUDE_DIR = REPO_ROOT / "rtl"
+
 # The simulator imports test modules through this process's sys.path
 for _directory in (Path(__file__).resolve().parent, REPO_ROOT / "dv" / "model"):
     if str(_directory) not in sys.path:
@@ -135,6 +138,8 @@ def run(
     source_files, include_dirs, list_defines = _expand_sources(sources)
     list_defines.update(defines or {})
     include_dirs += [_resolve(directory, REPO_ROOT) for directory in includes]
+    if RTL_INCLUDE_DIR not in include_dirs:
+        include_dirs.append(RTL_INCLUDE_DIR)
     if LINT_WAIVERS.is_file():
         source_files.insert(0, LINT_WAIVERS)
 
