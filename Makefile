@@ -28,6 +28,30 @@ define shell_helpers
 show() { printf '+'; printf ' %q' "$$@"; printf '\n'; }
 run() { show "$$@"; "$$@"; }
 list_top() { sed -n 's|^//[[:space:]]*top:[[:space:]]*\([A-Za-z_][A-Za-z0-9_]*\).*|\1|p' "$$1" | head -n 1; }
+list_sources() {
+  local line nested
+  while IFS= read -r line || [[ -n "$$line" ]]; do
+    line="$${line%%//*}"
+    read -r line <<< "$$line" || true
+    case "$$line" in
+      "") ;;
+      "-f "*)
+        read -r nested <<< "$${line#-f}"
+        if [[ ! -f "$$nested" ]]; then
+          echo "$$1 includes $$nested, which is missing" >&2
+          return 1
+        fi
+        list_sources "$$nested" || return 1
+        ;;
+      -F*)
+        echo "$$1: -F is not supported, use -f with a path from the repository root" >&2
+        return 1
+        ;;
+      [-+]*) ;;
+      *) echo "$(CURDIR)/$$line" ;;
+    esac
+  done < "$$1"
+}
 endef
 
 # Physical design settings. SYNTH_PARAMS overrides top parameters as name
@@ -257,13 +281,13 @@ accuracy:
 	run $(PYTHON) dv/model/accuracy.py $(ACCURACY_ARGS)
 
 # Sources of SYNTH_TOP: SYNTH_FILES when set, else the file list that names
-# it as its top, else the whole rtl/ collection
+# it as its top, else the whole rtl/ collection. A nested "-f" list is read
+# from the repository root, as Verilator and slang read it.
 define synth_sources
 sources="$(addprefix $(CURDIR)/,$(SYNTH_FILES))"
 for list in $(wildcard rtl/*.f); do
   if [[ -z "$(SYNTH_FILES)" && "$$(list_top "$$list")" == "$(SYNTH_TOP)" ]]; then
-    sources=$$(sed -e 's|//.*||' -e '/^[[:space:]]*$$/d' -e '/^[[:space:]]*[-+]/d' "$$list" \
-      | sed "s|^[[:space:]]*|$(CURDIR)/|" | tr '\n' ' ')
+    sources=$$(list_sources "$$list" | tr '\n' ' ')
   fi
 done
 if [[ -z "$$sources" ]]; then

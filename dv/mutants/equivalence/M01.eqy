@@ -9,11 +9,11 @@
 
 [gold]
 read_verilog -sv -lib gold/dv/macros/fake*.sv
-read_slang --keep-hierarchy -G NR=2 -G NT_MAX=4 --dir-prefix gold/ -f gold/rtl/pmd_hs.f gold/dv/tests/unit/pmd_rinv_tb.sv --top pmd_rinv_tb
+read_slang --keep-hierarchy -G NR=2 -G NT_MAX=4 --dir-prefix gold/ -f gold/rtl/pmd_core.f gold/dv/tests/unit/pmd_rinv_tb.sv --top pmd_rinv_tb
 
 [gate]
 read_verilog -sv -lib gate/dv/macros/fake*.sv
-read_slang --keep-hierarchy -G NR=2 -G NT_MAX=4 --dir-prefix gate/ -f gate/rtl/pmd_hs.f gate/dv/tests/unit/pmd_rinv_tb.sv --top pmd_rinv_tb
+read_slang --keep-hierarchy -G NR=2 -G NT_MAX=4 --dir-prefix gate/ -f gate/rtl/pmd_core.f gate/dv/tests/unit/pmd_rinv_tb.sv --top pmd_rinv_tb
 
 [script]
 blackbox pmd_recip* pmd_rinv_backsub* pmd_rinv_filter* pmd_rinv_scale*

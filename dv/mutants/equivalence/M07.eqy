@@ -9,11 +9,11 @@
 
 [gold]
 read_verilog -sv -lib gold/dv/macros/fake*.sv
-read_slang --keep-hierarchy -G NR=2 -G NT_MAX=2 --dir-prefix gold/ -f gold/rtl/pmd_hs.f --top pmd_qrd_step
+read_slang --keep-hierarchy -G NR=2 -G NT_MAX=2 --dir-prefix gold/ -f gold/rtl/pmd_core.f --top pmd_qrd_step
 
 [gate]
 read_verilog -sv -lib gate/dv/macros/fake*.sv
-read_slang --keep-hierarchy -G NR=2 -G NT_MAX=2 --dir-prefix gate/ -f gate/rtl/pmd_hs.f --top pmd_qrd_step
+read_slang --keep-hierarchy -G NR=2 -G NT_MAX=2 --dir-prefix gate/ -f gate/rtl/pmd_core.f --top pmd_qrd_step
 
 [script]
 blackbox pmd_cordic* pmd_qrd_level* pmd_qrd_phase* pmd_qrd_pivot* pmd_ram_1r1w*

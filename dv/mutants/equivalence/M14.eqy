@@ -10,11 +10,11 @@
 
 [gold]
 read_verilog -sv -lib gold/dv/macros/fake*.sv
-read_slang --keep-hierarchy -G NR=2 -G NT_MAX=2 --dir-prefix gold/ -f gold/rtl/pmd_hs.f gold/dv/tests/unit/pmd_mve_tb.sv gold/dv/mutants/equivalence/pmd_mve_seen.sv --top pmd_mve_seen
+read_slang --keep-hierarchy -G NR=2 -G NT_MAX=2 --dir-prefix gold/ -f gold/rtl/pmd_core.f gold/dv/tests/unit/pmd_mve_tb.sv gold/dv/mutants/equivalence/pmd_mve_seen.sv --top pmd_mve_seen
 
 [gate]
 read_verilog -sv -lib gate/dv/macros/fake*.sv
-read_slang --keep-hierarchy -G NR=2 -G NT_MAX=2 --dir-prefix gate/ -f gate/rtl/pmd_hs.f gate/dv/tests/unit/pmd_mve_tb.sv gate/dv/mutants/equivalence/pmd_mve_seen.sv --top pmd_mve_seen
+read_slang --keep-hierarchy -G NR=2 -G NT_MAX=2 --dir-prefix gate/ -f gate/rtl/pmd_core.f gate/dv/tests/unit/pmd_mve_tb.sv gate/dv/mutants/equivalence/pmd_mve_seen.sv --top pmd_mve_seen
 
 [script]
 blackbox pmd_ram_1r1w*

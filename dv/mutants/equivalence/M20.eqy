@@ -8,11 +8,11 @@
 
 [gold]
 read_verilog -sv -lib gold/dv/macros/fake*.sv
-read_slang --allow-hierarchical-const -G NR=2 -G NT_MAX=2 --dir-prefix gold/ -f gold/rtl/pmd_hs.f gold/dv/tests/unit/pmd_list_llr_tb.sv --top pmd_list_llr_tb
+read_slang --allow-hierarchical-const -G NR=2 -G NT_MAX=2 --dir-prefix gold/ -f gold/rtl/pmd_core.f gold/dv/tests/unit/pmd_list_llr_tb.sv --top pmd_list_llr_tb
 
 [gate]
 read_verilog -sv -lib gate/dv/macros/fake*.sv
-read_slang --allow-hierarchical-const -G NR=2 -G NT_MAX=2 --dir-prefix gate/ -f gate/rtl/pmd_hs.f gate/dv/tests/unit/pmd_list_llr_tb.sv --top pmd_list_llr_tb
+read_slang --allow-hierarchical-const -G NR=2 -G NT_MAX=2 --dir-prefix gate/ -f gate/rtl/pmd_core.f gate/dv/tests/unit/pmd_list_llr_tb.sv --top pmd_list_llr_tb
 
 [script]
 prep -flatten -top pmd_list_llr_tb

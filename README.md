@@ -89,6 +89,11 @@ The test command is `make test`. `bash .ci/run` installs the Python packages and
 `make lint`, `make elab`, `make coverage` (which runs `make test`), `make mutants` and
 `make formal`.
 
+Each build has a file list in `rtl/` that names its top on a `// top:` line
+(`rtl/pmd_hs.f`, `rtl/pmd_cpe.f`). Both take the core from `rtl/pmd_core.f` through
+`-f`, and every path in a list, the nested list included, is relative to the repository
+root, so you run the tools from there.
+
 ## Measured results
 
 Each figure names the command that measured it. Targets are the requirements'.
