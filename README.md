@@ -132,7 +132,7 @@ and have not been rerun.
 | `pmd_mve` (handset) | 73k | +542 ps | `make synth SYNTH_TOP=pmd_mve_tb` |
 | `pmd_kbest_level` (one of eight handset levels) | 160k | +568 ps | `make synth SYNTH_TOP=pmd_kbest_level` |
 | `pmd_qrd` (handset) | 483k | +487 ps | `make synth SYNTH_TOP=pmd_qrd_tb SYNTH_MEMORY_MAX_BITS=8192` |
-| `pmd_ram_1r1w`, 512 x 64 on four fakeregfile 128x64 | 515 | +1,346 ps | `make synth SYNTH_TOP=pmd_ram_1r1w SYNTH_PARAMS="DEPTH 512 WIDTH 64"` |
+| `pmd_ram_1r1w`, 512 x 64 on four fakeregfile 128x64 | 518 | +1,346 ps | `make synth SYNTH_TOP=pmd_ram_1r1w SYNTH_PARAMS="DEPTH 512 WIDTH 64"` |
 | `pmd_ram_1r1w`, 32 x 159 on four fakeregfile 32x46 | 6 | +1,429 ps | `make synth SYNTH_TOP=pmd_ram_1r1w SYNTH_PARAMS="DEPTH 32 WIDTH 159"` |
 | `pmd_dma` (CPE), through `syn/pmd_dma_syn.sv` | 52,839 and 4 fakeregfile 64x64, 8,437 um^2 | +464 ps | `make synth SYNTH_TOP=pmd_dma_syn` |
 
