@@ -40,6 +40,8 @@ Core ports
 
 Both tops instantiate ``pmd_core`` with the same ports. The CPE top places ``pmd_dma``
 between the core and the AXI4 master, and the handset top wires the core to its streams.
+The master's pins are mapped onto ``pmd_axi_if`` by ``pmd_axi_write_port`` and
+``pmd_axi_read_port``, which the DMA unit testbenches use as well.
 
 ================ ==================== ==================================================
 Port             Interface            Use
@@ -87,8 +89,10 @@ A RAM wrapper of 4,096 bits or fewer keeps its array in flops. A larger one is b
 ASAP7 memory macros, ``pmd_ram_sp`` from the one-port fakeram7 and fakeram macros and
 ``pmd_ram_1r1w`` from the 1R1W fakeregfile macros. The wrapper takes the macro that leaves
 the fewest bits unused, then the one that needs the fewest tiles, and tiles it in depth
-and width (``pmd_ram_sp_tile``, ``pmd_ram_1r1w_tile``). The bits of a word above the
-wrapper width are left unconnected.
+and width (``pmd_ram_sp_tile``, ``pmd_ram_1r1w_tile``). Both wrappers include this choice
+from ``rtl/pmd_ram_macro.svh`` and apply it to their own macro tables, so a tool that
+reads the wrappers needs ``rtl/`` on its include path (the file lists give it). The bits
+of a word above the wrapper width are left unconnected.
 
 Both mappings behave the same at the wrapper ports. Read data appears in the cycle after
 the read and holds until the next read. A read of the word being written in the same
@@ -327,8 +331,9 @@ and the last is open.
 CPE DMA read side
 -----------------
 
-``pmd_dma`` connects its units to the AXI4 master port. The read side fetches descriptors
-and turns each group's channel and RE buffers into the packets that ingest takes.
+``pmd_dma`` takes the read channels of the AXI4 master on one port and the write channels
+on another. The read side (``pmd_dma_read_side``) fetches descriptors and turns each
+group's channel and RE buffers into the packets that ingest takes.
 
 ======================== ============================ ==============================================
 Module                   File                         Role
@@ -340,6 +345,7 @@ Module                   File                         Role
                                                       payload beats (one per stream)
 ``pmd_dma_arbiter``      ``pmd_dma_arbiter.sv``       AR channel shared by ID, R routed by ID
 ``pmd_dma_fault_merge``  ``pmd_dma_fault_merge.sv``   One DMA fault per cycle
+``pmd_dma_read_side``    ``pmd_dma_read_side.sv``     Ring, read engine, arbiter and fault merge
 ``pmd_dma_write``        ``pmd_dma_write*.sv``        LLR and status writes, group retirement
 ======================== ============================ ==============================================
 
