@@ -10,15 +10,17 @@ module pmd_kbest_expand
     localparam int unsigned LEVEL_W = $clog2(PAM_MAX),
     localparam int unsigned CHILD_W = $clog2(PAM_MAX + 1),
     localparam int unsigned ROW_W = KB_R_W + 1,
-    localparam int unsigned PIVOT_SQ_W = 2 * KB_R_W - 1
+    localparam int unsigned PIVOT_SQ_W = 2 * KB_R_W - 1,
+    localparam int unsigned DECIDED = DEPTH - 1 - COORD,
+    localparam int unsigned PATH_KEPT = DECIDED > 0 ? DECIDED : 1
 ) (
     input logic clk,
     input logic rst_n,
 
-    input logic                          in_start,
-    input logic                          in_valid,
-    input logic [PED_W-1:0]              in_ped,
-    input logic [DEPTH-1:0][LEVEL_W-1:0] in_path,
+    input logic                              in_start,
+    input logic                              in_valid,
+    input logic [    PED_W-1:0]              in_ped,
+    input logic [PATH_KEPT-1:0][LEVEL_W-1:0] in_path,
 
     input logic        [   ENGINE_W-1:0] re_engine,
     input logic                          re_slow,
@@ -34,16 +36,16 @@ module pmd_kbest_expand
     input logic signed [     KB_R_W-1:0] re_pivot,
     input logic        [ PIVOT_SQ_W-1:0] re_pivot_sq,
 
-    output logic                             out_start,
-    output logic                             out_valid,
-    output logic [ENGINE_W-1:0]              out_engine,
-    output logic                             out_slow,
-    output logic [ CHILD_W-1:0]              out_children,
-    output logic                             out_skip,
-    output logic [     K_W-1:0]              out_survivors,
-    output logic [   DEPTH-1:0][LEVEL_W-1:0] out_path,
-    output logic [   PED_W-1:0]              out_child_ped  [PAM_MAX],
-    output logic [ LEVEL_W-1:0]              out_child_level[PAM_MAX]
+    output logic                              out_start,
+    output logic                              out_valid,
+    output logic [ ENGINE_W-1:0]              out_engine,
+    output logic                              out_slow,
+    output logic [  CHILD_W-1:0]              out_children,
+    output logic                              out_skip,
+    output logic [      K_W-1:0]              out_survivors,
+    output logic [PATH_KEPT-1:0][LEVEL_W-1:0] out_path,
+    output logic [    PED_W-1:0]              out_child_ped  [PAM_MAX],
+    output logic [  LEVEL_W-1:0]              out_child_level[PAM_MAX]
 );
 
   localparam int unsigned TERM_W = ROW_W + 3;
@@ -61,19 +63,19 @@ module pmd_kbest_expand
 
   // Per-parent control and candidate, carried down the pipeline
   typedef struct packed {
-    logic                          start;
-    logic                          valid;
-    logic [ENGINE_W-1:0]           engine;
-    logic                          slow;
-    logic                          hold;
-    logic                          bypass;
-    logic [CHILD_W-1:0]            children;
-    logic                          skip;
-    logic [K_W-1:0]                survivors;
-    mod_e                          modulation;
-    logic [PED_SHIFT_W-1:0]        ped_shift;
-    logic [PED_W-1:0]              ped;
-    logic [DEPTH-1:0][LEVEL_W-1:0] path;
+    logic                              start;
+    logic                              valid;
+    logic [ENGINE_W-1:0]               engine;
+    logic                              slow;
+    logic                              hold;
+    logic                              bypass;
+    logic [CHILD_W-1:0]                children;
+    logic                              skip;
+    logic [K_W-1:0]                    survivors;
+    mod_e                              modulation;
+    logic [PED_SHIFT_W-1:0]            ped_shift;
+    logic [PED_W-1:0]                  ped;
+    logic [PATH_KEPT-1:0][LEVEL_W-1:0] path;
   } slot_t;
 
   // Odd lattice value 2m - (Mr - 1) of PAM level m
@@ -117,7 +119,7 @@ module pmd_kbest_expand
   logic                                       parent_start;
   logic                                       parent_valid;
   logic        [      PED_W-1:0]              parent_ped;
-  logic        [      DEPTH-1:0][LEVEL_W-1:0] parent_path;
+  logic        [  PATH_KEPT-1:0][LEVEL_W-1:0] parent_path;
   slot_t                                      s0;
 
   // Stage registers
@@ -226,7 +228,7 @@ module pmd_kbest_expand
   always_comb begin
     for (int d = 0; d < DEPTH; d++) begin
       if (d > COORD) begin
-        term[d] = times_odd(lane_row[d], level_value(parent_path[d], lane_modulation));
+        term[d] = times_odd(lane_row[d], level_value(parent_path[d-COORD-1], lane_modulation));
       end else begin
         term[d] = '0;
       end

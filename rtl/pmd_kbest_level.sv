@@ -10,7 +10,9 @@ module pmd_kbest_level
     localparam int unsigned LEVEL_W = $clog2(PAM_MAX),
     localparam int unsigned ENGINES = 2 * LANES,
     localparam int unsigned ENGINE_W = $clog2(ENGINES),
-    localparam int unsigned PIVOT_SQ_W = 2 * KB_R_W - 1
+    localparam int unsigned PIVOT_SQ_W = 2 * KB_R_W - 1,
+    localparam int unsigned DECIDED = DEPTH - 1 - COORD,
+    localparam int unsigned PATH_KEPT = DECIDED > 0 ? DECIDED : 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -87,42 +89,42 @@ module pmd_kbest_level
   } header_t;
 
   // RE settings of this level
-  logic                                    active;
-  logic                                    hold;
-  logic        [ CHILD_W-1:0]              children;
-  logic        [         7:0]              expanded;
-  logic                                    skip;
-  logic        [     K_W-1:0]              survivors;
-  logic signed [   ROW_W-1:0]              row            [    DEPTH];
-  logic signed [  KB_R_W-1:0]              pivot;
+  logic                                     active;
+  logic                                     hold;
+  logic        [  CHILD_W-1:0]              children;
+  logic        [          7:0]              expanded;
+  logic                                     skip;
+  logic        [      K_W-1:0]              survivors;
+  logic signed [    ROW_W-1:0]              row            [    DEPTH];
+  logic signed [   KB_R_W-1:0]              pivot;
 
   // Expanded parents per lane
-  logic                                    exp_start      [    LANES];
-  logic                                    exp_valid      [    LANES];
-  logic        [ENGINE_W-1:0]              exp_engine     [    LANES];
-  logic                                    exp_slow       [    LANES];
-  logic        [ CHILD_W-1:0]              exp_children   [    LANES];
-  logic                                    exp_skip       [    LANES];
-  logic        [     K_W-1:0]              exp_survivors  [    LANES];
-  logic        [   DEPTH-1:0][LEVEL_W-1:0] exp_path       [    LANES];
-  logic        [   PED_W-1:0]              exp_child_ped  [    LANES] [PAM_MAX];
-  logic        [ LEVEL_W-1:0]              exp_child_level[    LANES] [PAM_MAX];
+  logic                                     exp_start      [    LANES];
+  logic                                     exp_valid      [    LANES];
+  logic        [ ENGINE_W-1:0]              exp_engine     [    LANES];
+  logic                                     exp_slow       [    LANES];
+  logic        [  CHILD_W-1:0]              exp_children   [    LANES];
+  logic                                     exp_skip       [    LANES];
+  logic        [      K_W-1:0]              exp_survivors  [    LANES];
+  logic        [PATH_KEPT-1:0][LEVEL_W-1:0] exp_path       [    LANES];
+  logic        [    PED_W-1:0]              exp_child_ped  [    LANES] [PAM_MAX];
+  logic        [  LEVEL_W-1:0]              exp_child_level[    LANES] [PAM_MAX];
 
   // Engine outputs and state
-  logic                                    engine_active  [  ENGINES];
-  logic                                    engine_start   [  ENGINES];
-  logic                                    engine_last    [  ENGINES];
-  logic                                    engine_valid   [  ENGINES];
-  logic        [   PED_W-1:0]              engine_ped     [  ENGINES];
-  logic        [   DEPTH-1:0][LEVEL_W-1:0] engine_path    [  ENGINES];
-  logic        [ ENGINES-1:0]              engine_first;
+  logic                                     engine_active  [  ENGINES];
+  logic                                     engine_start   [  ENGINES];
+  logic                                     engine_last    [  ENGINES];
+  logic                                     engine_valid   [  ENGINES];
+  logic        [    PED_W-1:0]              engine_ped     [  ENGINES];
+  logic        [    DEPTH-1:0][LEVEL_W-1:0] engine_path    [  ENGINES];
+  logic        [  ENGINES-1:0]              engine_first;
 
   // Header queue, in RE order
-  header_t                                 queue          [HDR_DEPTH];
-  logic        [   HDR_W-1:0]              write_index;
-  logic        [   HDR_W-1:0]              read_index;
-  logic        [     HDR_W:0]              queue_count;
-  logic                                    pop;
+  header_t                                  queue          [HDR_DEPTH];
+  logic        [    HDR_W-1:0]              write_index;
+  logic        [    HDR_W-1:0]              read_index;
+  logic        [      HDR_W:0]              queue_count;
+  logic                                     pop;
 
   // Derive the level's settings from the header
   always_comb begin
@@ -160,7 +162,12 @@ module pmd_kbest_level
     pivot = row_re[COORD/2];
   end
 
+  // Expand only the decided coordinates of each parent path. The coordinates from this level
+  // down are still zero.
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    logic unused_path;
+    assign unused_path = ^in_path[lane][DEPTH-1-PATH_KEPT:0];
+
     pmd_kbest_expand #(
         .NT_MAX  (NT_MAX),
         .COORD   (COORD),
@@ -171,7 +178,7 @@ module pmd_kbest_level
         .in_start       (in_start[lane]),
         .in_valid       (in_valid[lane]),
         .in_ped         (in_ped[lane]),
-        .in_path        (in_path[lane]),
+        .in_path        (in_path[lane][DEPTH-1-:PATH_KEPT]),
         .re_engine      (in_engine),
         .re_slow        (in_slow),
         .re_hold        (hold),

@@ -9,22 +9,24 @@ module pmd_kbest_sorter
     parameter int unsigned ENGINE_W = 2,
     localparam int unsigned DEPTH = 2 * NT_MAX,
     localparam int unsigned LEVEL_W = $clog2(PAM_MAX),
-    localparam int unsigned CHILD_W = $clog2(PAM_MAX + 1)
+    localparam int unsigned CHILD_W = $clog2(PAM_MAX + 1),
+    localparam int unsigned DECIDED = DEPTH - 1 - COORD,
+    localparam int unsigned PATH_KEPT = DECIDED > 0 ? DECIDED : 1
 ) (
     input logic clk,
     input logic rst_n,
 
     // Expanded parent from the engine's lane
-    input logic                             in_start,
-    input logic                             in_valid,
-    input logic [ENGINE_W-1:0]              in_engine,
-    input logic                             in_slow,
-    input logic [ CHILD_W-1:0]              in_children,
-    input logic                             in_skip,
-    input logic [     K_W-1:0]              in_survivors,
-    input logic [   DEPTH-1:0][LEVEL_W-1:0] in_path,
-    input logic [   PED_W-1:0]              in_child_ped  [PAM_MAX],
-    input logic [ LEVEL_W-1:0]              in_child_level[PAM_MAX],
+    input logic                              in_start,
+    input logic                              in_valid,
+    input logic [ ENGINE_W-1:0]              in_engine,
+    input logic                              in_slow,
+    input logic [  CHILD_W-1:0]              in_children,
+    input logic                              in_skip,
+    input logic [      K_W-1:0]              in_survivors,
+    input logic [PATH_KEPT-1:0][LEVEL_W-1:0] in_path,
+    input logic [    PED_W-1:0]              in_child_ped  [PAM_MAX],
+    input logic [  LEVEL_W-1:0]              in_child_level[PAM_MAX],
 
     // Survivors, one per cycle in the pop phase
     output logic                          out_active,
@@ -39,8 +41,6 @@ module pmd_kbest_sorter
   localparam int unsigned RANK_W = K_W - 1;
   localparam int unsigned ROW_LEN = PAM_MAX - 2;
   localparam int unsigned KEY_W = PED_W + RANK_W + LEVEL_W;
-  localparam int unsigned DECIDED = DEPTH - 1 - COORD;
-  localparam int unsigned PATH_KEPT = DECIDED > 0 ? DECIDED : 1;
 
   typedef enum logic [1:0] {
     ENGINE_IDLE = 2'd0,
@@ -197,18 +197,13 @@ module pmd_kbest_sorter
       for (int j = 0; j < ROW_LEN; j++) begin
         rows[incoming.parent][j] <= '{ped: in_child_ped[j+2], level: in_child_level[j+2]};
       end
-      paths[incoming.parent] <= in_path[DEPTH-1-:PATH_KEPT];
+      paths[incoming.parent] <= in_path;
     end else if (popping) begin
       for (int j = 0; j + 1 < ROW_LEN; j++) begin
         rows[top.parent][j] <= rows[top.parent][j+1];
       end
     end
   end
-
-  // Keep only the coordinates above this level in the parent paths. The levels below have
-  // not decided theirs yet, so they arrive as zero and leave as zero.
-  logic unused_path;
-  assign unused_path = ^in_path[DEPTH-1-PATH_KEPT:0];
 
   // Register the popped survivor with its path
   always_ff @(posedge clk) begin
