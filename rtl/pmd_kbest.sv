@@ -30,7 +30,6 @@ module pmd_kbest
   logic    [            3:0]              ctx_layers     [    CTX];
   mod_e                                   ctx_modulation [    CTX];
   logic    [        K_W-1:0]              ctx_k          [    CTX];
-  logic    [     NT_MAX-1:0]              ctx_zero_layer [    CTX];
   logic    [     NT_MAX-1:0]              ctx_zero       [    CTX];
   logic    [PED_SHIFT_W-1:0]              ctx_ped_shift  [    CTX];
 
@@ -61,17 +60,19 @@ module pmd_kbest
   logic                                   final_slot;
 
   // Keep each context's group settings
+  // Permute the zero-layer mask in place when the parameters arrive. Every allocation brings
+  // one information broadcast and then one parameter broadcast, so the mask is permuted once.
   always_ff @(posedge clk) begin
     if (info.valid) begin
       ctx_layers[info.ctx]     <= info.layers;
       ctx_modulation[info.ctx] <= info.modulation;
       ctx_k[info.ctx]          <= info.k;
-      ctx_zero_layer[info.ctx] <= info.zero_layer;
+      ctx_zero[info.ctx]       <= info.zero_layer;
     end
     if (param.valid) begin
       ctx_ped_shift[param.ctx] <= param.ped_shift;
       for (int j = 0; j < NT_MAX; j++) begin
-        ctx_zero[param.ctx][j] <= ctx_zero_layer[param.ctx][param.perm[j]];
+        ctx_zero[param.ctx][j] <= ctx_zero[param.ctx][param.perm[j]];
       end
     end
   end

@@ -10,6 +10,7 @@ dv/sva/pmd_dma_write_checker.sv
 dv/sva/pmd_ingest_checker.sv
 dv/sva/pmd_job_queue_checker.sv
 dv/sva/pmd_kbest_checker.sv
+dv/sva/pmd_kbest_context_checker.sv
 dv/sva/pmd_kbest_sorter_checker.sv
 dv/sva/pmd_list_llr_checker.sv
 dv/sva/pmd_lmmse_llr_checker.sv
@@ -35,6 +36,7 @@ dv/sva/pmd_dma_write_bind.sv
 dv/sva/pmd_ingest_bind.sv
 dv/sva/pmd_job_queue_bind.sv
 dv/sva/pmd_kbest_bind.sv
+dv/sva/pmd_kbest_context_bind.sv
 dv/sva/pmd_kbest_sorter_bind.sv
 dv/sva/pmd_list_llr_bind.sv
 dv/sva/pmd_lmmse_llr_bind.sv
