@@ -32,7 +32,7 @@ module pmd_kbest_expand
     input mod_e                          re_modulation,
     input logic        [PED_SHIFT_W-1:0] re_ped_shift,
     input logic signed [     KB_Z_W-1:0] re_z,
-    input logic signed [      ROW_W-1:0] re_row       [DEPTH],
+    input logic signed [      ROW_W-1:0] re_row       [PATH_KEPT],
     input logic signed [     KB_R_W-1:0] re_pivot,
     input logic        [ PIVOT_SQ_W-1:0] re_pivot_sq,
 
@@ -112,7 +112,7 @@ module pmd_kbest_expand
   mod_e                                       lane_modulation;
   logic        [PED_SHIFT_W-1:0]              lane_ped_shift;
   logic signed [     KB_Z_W-1:0]              lane_z;
-  logic signed [      ROW_W-1:0]              lane_row        [    DEPTH];
+  logic signed [      ROW_W-1:0]              lane_row        [PATH_KEPT];
   logic signed [     KB_R_W-1:0]              lane_pivot;
   logic        [ PIVOT_SQ_W-1:0]              lane_pivot_sq;
 
@@ -127,7 +127,7 @@ module pmd_kbest_expand
   logic signed [     KB_Z_W-1:0]              s1_z;
   logic signed [     KB_R_W-1:0]              s1_pivot;
   logic        [ PIVOT_SQ_W-1:0]              s1_pivot_sq;
-  logic signed [     TERM_W-1:0]              s1_term         [    DEPTH];
+  logic signed [     TERM_W-1:0]              s1_term         [PATH_KEPT];
 
   slot_t                                      s2;
   logic signed [     KB_R_W-1:0]              s2_pivot;
@@ -165,7 +165,7 @@ module pmd_kbest_expand
   logic        [      INC_W-1:0]              s7_inc          [  PAM_MAX];
 
   logic        [    PAM_MAX-1:0]              level_exists;
-  logic signed [     TERM_W-1:0]              term            [    DEPTH];
+  logic signed [     TERM_W-1:0]              term            [PATH_KEPT];
   logic signed [        B_W-1:0]              interference;
   logic signed [     TERM_W-1:0]              point           [  PAM_MAX];
   logic        [    LEVEL_W-1:0]              rank            [  PAM_MAX];
@@ -226,20 +226,16 @@ module pmd_kbest_expand
 
   // Multiply the decided levels by their R entries
   always_comb begin
-    for (int d = 0; d < DEPTH; d++) begin
-      if (d > COORD) begin
-        term[d] = times_odd(lane_row[d], level_value(parent_path[d-COORD-1], lane_modulation));
-      end else begin
-        term[d] = '0;
-      end
+    for (int i = 0; i < PATH_KEPT; i++) begin
+      term[i] = times_odd(lane_row[i], level_value(parent_path[i], lane_modulation));
     end
   end
 
   // Sum the interference and place the lattice points
   always_comb begin
     interference = B_W'(s1_z);
-    for (int d = 0; d < DEPTH; d++) begin
-      interference -= B_W'(s1_term[d]);
+    for (int i = 0; i < int'(DECIDED); i++) begin
+      interference -= B_W'(s1_term[i]);
     end
     for (int m = 0; m < PAM_MAX; m++) begin
       point[m] = times_odd(ROW_W'(s1_pivot), level_value(LEVEL_W'(m), s1.modulation));

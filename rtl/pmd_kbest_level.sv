@@ -12,7 +12,8 @@ module pmd_kbest_level
     localparam int unsigned ENGINE_W = $clog2(ENGINES),
     localparam int unsigned PIVOT_SQ_W = 2 * KB_R_W - 1,
     localparam int unsigned DECIDED = DEPTH - 1 - COORD,
-    localparam int unsigned PATH_KEPT = DECIDED > 0 ? DECIDED : 1
+    localparam int unsigned PATH_KEPT = DECIDED > 0 ? DECIDED : 1,
+    localparam int unsigned FIRST_KEPT = DEPTH - PATH_KEPT
 ) (
     input logic clk,
     input logic rst_n,
@@ -95,7 +96,7 @@ module pmd_kbest_level
   logic        [          7:0]              expanded;
   logic                                     skip;
   logic        [      K_W-1:0]              survivors;
-  logic signed [    ROW_W-1:0]              row            [    DEPTH];
+  logic signed [    ROW_W-1:0]              row            [PATH_KEPT];
   logic signed [   KB_R_W-1:0]              pivot;
 
   // Expanded parents per lane
@@ -144,19 +145,21 @@ module pmd_kbest_level
     survivors = skip ? K_W'(expanded) : in_k;
   end
 
-  // Build the real row of R for this coordinate, masked to the decided levels
+  // Build the real row of R over the decided levels
   always_comb begin
-    for (int d = 0; d < DEPTH; d++) begin
+    for (int i = 0; i < PATH_KEPT; i++) begin
+      int unsigned d;
       logic signed [ROW_W-1:0] real_part;
       logic signed [ROW_W-1:0] imag_part;
+      d = FIRST_KEPT + i;
       real_part = ROW_W'(row_re[d/2]);
       imag_part = ROW_W'(row_im[d/2]);
-      if (d <= COORD || 32'(d) >= 2 * 32'(in_layers)) begin
-        row[d] = '0;
+      if (d <= COORD || d >= 2 * 32'(in_layers)) begin
+        row[i] = '0;
       end else if (COORD % 2 == 0) begin
-        row[d] = (d % 2 == 0) ? real_part : -imag_part;
+        row[i] = (d % 2 == 0) ? real_part : -imag_part;
       end else begin
-        row[d] = (d % 2 == 0) ? imag_part : real_part;
+        row[i] = (d % 2 == 0) ? imag_part : real_part;
       end
     end
     pivot = row_re[COORD/2];
@@ -165,9 +168,6 @@ module pmd_kbest_level
   // Expand only the decided coordinates of each parent path. The coordinates from this level
   // down are still zero.
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-    logic unused_path;
-    assign unused_path = ^in_path[lane][DEPTH-1-PATH_KEPT:0];
-
     pmd_kbest_expand #(
         .NT_MAX  (NT_MAX),
         .COORD   (COORD),
