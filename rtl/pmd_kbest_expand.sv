@@ -65,15 +65,6 @@ module pmd_kbest_expand
   typedef struct packed {
     logic                              start;
     logic                              valid;
-    logic [ENGINE_W-1:0]               engine;
-    logic                              slow;
-    logic                              hold;
-    logic                              bypass;
-    logic [CHILD_W-1:0]                children;
-    logic                              skip;
-    logic [K_W-1:0]                    survivors;
-    mod_e                              modulation;
-    logic [PED_SHIFT_W-1:0]            ped_shift;
     logic [PED_W-1:0]                  ped;
     logic [PATH_KEPT-1:0][LEVEL_W-1:0] path;
   } slot_t;
@@ -122,45 +113,42 @@ module pmd_kbest_expand
   logic        [  PATH_KEPT-1:0][LEVEL_W-1:0] parent_path;
   slot_t                                      s0;
 
-  // Stage registers
+  // Stage registers, with the RE settings that each stage reads
   slot_t                                      s1;
   logic signed [     KB_Z_W-1:0]              s1_z;
-  logic signed [     KB_R_W-1:0]              s1_pivot;
-  logic        [ PIVOT_SQ_W-1:0]              s1_pivot_sq;
   logic signed [     TERM_W-1:0]              s1_term         [PATH_KEPT];
 
   slot_t                                      s2;
-  logic signed [     KB_R_W-1:0]              s2_pivot;
-  logic        [ PIVOT_SQ_W-1:0]              s2_pivot_sq;
-  logic signed [        B_W-1:0]              s2_b;
   logic signed [     TERM_W-1:0]              s2_point        [  PAM_MAX];
+  logic signed [        B_W-1:0]              s2_b;
 
   slot_t                                      s3;
   logic signed [     KB_R_W-1:0]              s3_pivot;
-  logic        [ PIVOT_SQ_W-1:0]              s3_pivot_sq;
   logic signed [        B_W-1:0]              s3_error        [  PAM_MAX];
   logic signed [    CLAMP_W-1:0]              s3_clamped;
 
   slot_t                                      s4;
-  logic        [ PIVOT_SQ_W-1:0]              s4_pivot_sq;
+  mod_e                                       s4_modulation;
   logic        [     DIST_W-1:0]              s4_dist         [  PAM_MAX];
   logic        [      BSQ_W-1:0]              s4_bsq;
   logic signed [      BRP_W-1:0]              s4_brp;
 
   slot_t                                      s5;
+  mod_e                                       s5_modulation;
+  logic        [        U_W-1:0]              s5_square       [ODD_COUNT];
   logic        [    LEVEL_W-1:0]              s5_rank         [  PAM_MAX];
   logic        [      BSQ_W-1:0]              s5_bsq;
   logic signed [        T_W-1:0]              s5_mixed        [ODD_COUNT];
-  logic        [        U_W-1:0]              s5_square       [ODD_COUNT];
 
   slot_t                                      s6;
+  logic        [PED_SHIFT_W-1:0]              s6_ped_shift;
   logic        [    LEVEL_W-1:0]              s6_rank         [  PAM_MAX];
   logic        [      ESQ_W-1:0]              s6_esq          [  PAM_MAX];
 
-  // The last stage carries fields that only earlier stages read
-  /* verilator lint_off UNUSEDSIGNAL */
   slot_t                                      s7;
-  /* verilator lint_on UNUSEDSIGNAL */
+  mod_e                                       s7_modulation;
+  logic                                       s7_hold;
+  logic                                       s7_bypass;
   logic        [    LEVEL_W-1:0]              s7_rank         [  PAM_MAX];
   logic        [      INC_W-1:0]              s7_inc          [  PAM_MAX];
 
@@ -208,21 +196,7 @@ module pmd_kbest_expand
     end
   end
 
-  assign s0 = '{
-          start: parent_start,
-          valid: parent_valid,
-          engine: lane_engine,
-          slow: lane_slow,
-          hold: lane_hold,
-          bypass: lane_bypass,
-          children: lane_children,
-          skip: lane_skip,
-          survivors: lane_survivors,
-          modulation: lane_modulation,
-          ped_shift: lane_ped_shift,
-          ped: parent_ped,
-          path: parent_path
-      };
+  assign s0 = '{start: parent_start, valid: parent_valid, ped: parent_ped, path: parent_path};
 
   // Multiply the decided levels by their R entries
   always_comb begin
@@ -231,21 +205,25 @@ module pmd_kbest_expand
     end
   end
 
-  // Sum the interference and place the lattice points
+  // Sum the interference
   always_comb begin
     interference = B_W'(s1_z);
     for (int i = 0; i < int'(DECIDED); i++) begin
       interference -= B_W'(s1_term[i]);
     end
+  end
+
+  // Place the lattice points of the RE
+  always_comb begin
     for (int m = 0; m < PAM_MAX; m++) begin
-      point[m] = times_odd(ROW_W'(s1_pivot), level_value(LEVEL_W'(m), s1.modulation));
+      point[m] = times_odd(ROW_W'(lane_pivot), level_value(LEVEL_W'(m), lane_modulation));
     end
   end
 
   // Rank the levels in Schnorr-Euchner order, lower level first on a tie
   always_comb begin
     for (int m = 0; m < PAM_MAX; m++) begin
-      level_exists[m] = m < pam_levels(s4.modulation);
+      level_exists[m] = m < pam_levels(s4_modulation);
     end
     for (int a = 0; a < PAM_MAX; a++) begin
       rank[a] = '0;
@@ -262,13 +240,17 @@ module pmd_kbest_expand
   // Expand (b - r s)^2 as b^2 - 2 s b r + s^2 r^2 for s = 1, 3, 5, 7
   always_comb begin
     logic signed [T_W-1:0] twice;
-    logic        [U_W-1:0] base;
     twice = T_W'(s4_brp) <<< 1;
-    base = U_W'(s4_pivot_sq);
     mixed[0] = twice;
     mixed[1] = (twice <<< 1) + twice;
     mixed[2] = (twice <<< 2) + twice;
     mixed[3] = (twice <<< 3) - twice;
+  end
+
+  // Scale the squared pivot of the RE by s^2
+  always_comb begin
+    logic [U_W-1:0] base;
+    base = U_W'(lane_pivot_sq);
     square[0] = base;
     square[1] = (base << 3) + base;
     square[2] = (base << 4) + (base << 3) + base;
@@ -280,7 +262,7 @@ module pmd_kbest_expand
       logic signed [        4:0] odd;
       logic        [LEVEL_W-2:0] index;
       logic signed [  ESQ_W+1:0] sum;
-      odd   = level_value(LEVEL_W'(m), s5.modulation);
+      odd   = level_value(LEVEL_W'(m), s5_modulation);
       index = odd[4] ? (LEVEL_W - 1)'((-odd) >>> 1) : (LEVEL_W - 1)'(odd >>> 1);
       sum   = (ESQ_W + 2)'(s5_bsq) + (ESQ_W + 2)'(s5_square[index]);
       if (odd[4]) begin
@@ -297,10 +279,10 @@ module pmd_kbest_expand
     for (int m = 0; m < PAM_MAX; m++) begin
       logic [ESQ_W-1:0] shifted;
       shifted = '0;
-      if (s6.ped_shift == '0) begin
+      if (s6_ped_shift == '0) begin
         inc[m] = (s6_esq[m] > ESQ_W'(PED_MAX)) ? INC_W'(PED_MAX) + 1'b1 : INC_W'(s6_esq[m]);
       end else begin
-        shifted = s6_esq[m] >> (s6.ped_shift - 1'b1);
+        shifted = s6_esq[m] >> (s6_ped_shift - 1'b1);
         if (shifted > ESQ_W'((1 << (INC_W)) - 2)) begin
           inc[m] = INC_W'(PED_MAX) + 1'b1;
         end else begin
@@ -315,7 +297,7 @@ module pmd_kbest_expand
     for (int m = 0; m < PAM_MAX; m++) begin
       logic [INC_W:0] sum;
       sum = (INC_W + 1)'(s7.ped) + (INC_W + 1)'(s7_inc[m]);
-      if (s7.hold) begin
+      if (s7_hold) begin
         child[m] = s7.ped;
       end else if (sum > (INC_W + 1)'(PED_MAX)) begin
         child[m] = PED_MAX;
@@ -325,23 +307,44 @@ module pmd_kbest_expand
     end
   end
 
+  // Load each stage's RE settings as the first parent of the RE passes
+  // The lane registers keep an RE's settings until the lane starts its next RE, K_FAST_MAX
+  // cycles later at the earliest. The first parent reaches the output register within that
+  // time, so the later parents need not carry the settings.
+  always_ff @(posedge clk) begin
+    if (s1.start) begin
+      s2_point <= point;
+    end
+    if (s2.start) begin
+      s3_pivot <= lane_pivot;
+    end
+    if (s3.start) begin
+      s4_modulation <= lane_modulation;
+    end
+    if (s4.start) begin
+      s5_modulation <= lane_modulation;
+      s5_square     <= square;
+    end
+    if (s5.start) begin
+      s6_ped_shift <= lane_ped_shift;
+    end
+    if (s6.start) begin
+      s7_modulation <= lane_modulation;
+      s7_hold       <= lane_hold;
+      s7_bypass     <= lane_bypass;
+    end
+  end
+
   // Pipeline
   always_ff @(posedge clk) begin
-    s1          <= s0;
-    s1_z        <= lane_z;
-    s1_pivot    <= lane_pivot;
-    s1_pivot_sq <= lane_pivot_sq;
-    s1_term     <= term;
+    s1      <= s0;
+    s1_z    <= lane_z;
+    s1_term <= term;
 
-    s2          <= s1;
-    s2_pivot    <= s1_pivot;
-    s2_pivot_sq <= s1_pivot_sq;
-    s2_b        <= interference;
-    s2_point    <= point;
+    s2      <= s1;
+    s2_b    <= interference;
 
-    s3          <= s2;
-    s3_pivot    <= s2_pivot;
-    s3_pivot_sq <= s2_pivot_sq;
+    s3      <= s2;
     for (int m = 0; m < PAM_MAX; m++) begin
       s3_error[m] <= s2_b - B_W'(s2_point[m]);
     end
@@ -356,27 +359,25 @@ module pmd_kbest_expand
       s3_clamped <= CLAMP_W'(s2_b);
     end
 
-    s4          <= s3;
-    s4_pivot_sq <= s3_pivot_sq;
+    s4 <= s3;
     for (int m = 0; m < PAM_MAX; m++) begin
       s4_dist[m] <= DIST_W'(s3_error[m][B_W-1] ? -s3_error[m] : s3_error[m]);
     end
-    s4_bsq    <= BSQ_W'(s3_clamped * s3_clamped);
-    s4_brp    <= s3_clamped * s3_pivot;
+    s4_bsq   <= BSQ_W'(s3_clamped * s3_clamped);
+    s4_brp   <= s3_clamped * s3_pivot;
 
-    s5        <= s4;
-    s5_rank   <= rank;
-    s5_bsq    <= s4_bsq;
-    s5_mixed  <= mixed;
-    s5_square <= square;
+    s5       <= s4;
+    s5_rank  <= rank;
+    s5_bsq   <= s4_bsq;
+    s5_mixed <= mixed;
 
-    s6        <= s5;
-    s6_rank   <= s5_rank;
-    s6_esq    <= esq;
+    s6       <= s5;
+    s6_rank  <= s5_rank;
+    s6_esq   <= esq;
 
-    s7        <= s6;
-    s7_rank   <= s6_rank;
-    s7_inc    <= inc;
+    s7       <= s6;
+    s7_rank  <= s6_rank;
+    s7_inc   <= inc;
 
     if (!rst_n) begin
       s1.start <= 1'b0;
@@ -402,23 +403,26 @@ module pmd_kbest_expand
       ordered_ped[j]   = '0;
       ordered_level[j] = '0;
       for (int m = 0; m < PAM_MAX; m++) begin
-        if (m < pam_levels(s7.modulation) && s7_rank[m] == LEVEL_W'(j)) begin
+        if (m < pam_levels(s7_modulation) && s7_rank[m] == LEVEL_W'(j)) begin
           ordered_ped[j] |= child[m];
           ordered_level[j] |= LEVEL_W'(m);
         end
       end
-      if (s7.bypass) begin
+      if (s7_bypass) begin
         ordered_level[j] = '0;
       end
     end
   end
 
+  // Register the children, with the RE settings beside the first parent
   always_ff @(posedge clk) begin
-    out_engine      <= s7.engine;
-    out_slow        <= s7.slow;
-    out_children    <= s7.children;
-    out_skip        <= s7.skip;
-    out_survivors   <= s7.survivors;
+    if (s7.start) begin
+      out_engine    <= lane_engine;
+      out_slow      <= lane_slow;
+      out_children  <= lane_children;
+      out_skip      <= lane_skip;
+      out_survivors <= lane_survivors;
+    end
     out_path        <= s7.path;
     out_child_ped   <= ordered_ped;
     out_child_level <= ordered_level;
