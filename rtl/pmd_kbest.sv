@@ -131,10 +131,13 @@ module pmd_kbest
 
   for (genvar coord = 0; coord < DEPTH; coord++) begin : g_level
     // Only the entries from the diagonal on are kept, because a level
-    // masks every entry left of its own coordinate.
+    // masks every entry left of its own coordinate. The imaginary level of a
+    // layer also drops the imaginary part of the diagonal, which it never reads.
     localparam int unsigned LAYER = coord / 2;
     localparam int unsigned ENTRIES = NT_MAX - LAYER;
-    localparam int unsigned ROW_WORD_W = 2 * ENTRIES * KB_R_W + PIVOT_SQ_W;
+    localparam int unsigned FIRST_IMAG = coord % 2;
+    localparam int unsigned IMAG_KEPT = ENTRIES - FIRST_IMAG;
+    localparam int unsigned ROW_WORD_W = (ENTRIES + IMAG_KEPT) * KB_R_W + PIVOT_SQ_W;
 
     logic        [ROW_WORD_W-1:0] write_word;
     logic        [ROW_WORD_W-1:0] read_word;
@@ -146,8 +149,10 @@ module pmd_kbest
     always_comb begin
       write_word = '0;
       for (int entry = 0; entry < ENTRIES; entry++) begin
-        write_word[(2*entry)*KB_R_W+:KB_R_W]   = param.kb_r_re[LAYER][LAYER+entry];
-        write_word[(2*entry+1)*KB_R_W+:KB_R_W] = param.kb_r_im[LAYER][LAYER+entry];
+        write_word[entry*KB_R_W+:KB_R_W] = param.kb_r_re[LAYER][LAYER+entry];
+      end
+      for (int entry = FIRST_IMAG; entry < ENTRIES; entry++) begin
+        write_word[(ENTRIES+entry-FIRST_IMAG)*KB_R_W+:KB_R_W] = param.kb_r_im[LAYER][LAYER+entry];
       end
       write_word[ROW_WORD_W-1-:PIVOT_SQ_W] = param_pivot_sq[LAYER];
     end
@@ -166,15 +171,17 @@ module pmd_kbest
         .read_data    (read_word)
     );
 
-    // Unpack, with zeros left of the diagonal
+    // Unpack, with zeros for the entries not kept
     always_comb begin
       for (int k = 0; k < NT_MAX; k++) begin
         row_re[k] = '0;
         row_im[k] = '0;
       end
       for (int entry = 0; entry < ENTRIES; entry++) begin
-        row_re[LAYER+entry] = read_word[(2*entry)*KB_R_W+:KB_R_W];
-        row_im[LAYER+entry] = read_word[(2*entry+1)*KB_R_W+:KB_R_W];
+        row_re[LAYER+entry] = read_word[entry*KB_R_W+:KB_R_W];
+      end
+      for (int entry = FIRST_IMAG; entry < ENTRIES; entry++) begin
+        row_im[LAYER+entry] = read_word[(ENTRIES+entry-FIRST_IMAG)*KB_R_W+:KB_R_W];
       end
       pivot_sq = read_word[ROW_WORD_W-1-:PIVOT_SQ_W];
     end
