@@ -74,19 +74,17 @@ module pmd_kbest_level
       (LATENCY_SLOW + INTERVAL_FAST - 1) / INTERVAL_FAST
   );
   localparam int unsigned HDR_W = $clog2(HDR_DEPTH);
-  localparam int unsigned Z_KEPT = COORD > 0 ? COORD : 1;
 
   typedef struct packed {
-    re_tag_t                       tag;
-    logic [ENGINE_W-1:0]           engine;
-    logic                          slow;
-    logic [K_W-1:0]                k;
-    mod_e                          modulation;
-    logic [3:0]                    layers;
-    logic [NT_MAX-1:0]             zero;
-    logic [PED_SHIFT_W-1:0]        ped_shift;
-    logic [K_W-1:0]                parents;
-    logic [Z_KEPT-1:0][KB_Z_W-1:0] z;
+    re_tag_t                tag;
+    logic [ENGINE_W-1:0]    engine;
+    logic                   slow;
+    logic [K_W-1:0]         k;
+    mod_e                   modulation;
+    logic [3:0]             layers;
+    logic [NT_MAX-1:0]      zero;
+    logic [PED_SHIFT_W-1:0] ped_shift;
+    logic [K_W-1:0]         parents;
   } header_t;
 
   // RE settings of this level
@@ -259,8 +257,6 @@ module pmd_kbest_level
   // Queue headers from input to first survivor
   assign pop = |engine_first;
 
-  // Queue only the received values of the levels below, because this level takes its own
-  // from the input and the levels above are done.
   always_ff @(posedge clk) begin
     if (in_hdr_valid) begin
       queue[write_index] <= '{
@@ -272,8 +268,7 @@ module pmd_kbest_level
           layers: in_layers,
           zero: in_zero,
           ped_shift: in_ped_shift,
-          parents: survivors,
-          z: in_z[Z_KEPT-1:0]
+          parents: survivors
       };
     end
   end
@@ -304,13 +299,32 @@ module pmd_kbest_level
       out_zero       <= queue[read_index].zero;
       out_ped_shift  <= queue[read_index].ped_shift;
       out_parents    <= queue[read_index].parents;
-      out_z          <= (DEPTH * KB_Z_W)'(queue[read_index].z);
     end
     if (!rst_n) begin
       out_hdr_valid <= 1'b0;
     end else begin
       out_hdr_valid <= pop;
     end
+  end
+
+  // Queue only the received values of the levels below, because this level takes its own
+  // from the input and the levels above are done. The last level passes none on.
+  if (COORD > 0) begin : g_below
+    logic [COORD-1:0][KB_Z_W-1:0] z_queue[HDR_DEPTH];
+    logic [COORD-1:0][KB_Z_W-1:0] z_held;
+
+    always_ff @(posedge clk) begin
+      if (in_hdr_valid) begin
+        z_queue[write_index] <= in_z[COORD-1:0];
+      end
+      if (pop) begin
+        z_held <= z_queue[read_index];
+      end
+    end
+
+    assign out_z = (DEPTH * KB_Z_W)'(z_held);
+  end else begin : g_last
+    assign out_z = '0;
   end
 
 endmodule
