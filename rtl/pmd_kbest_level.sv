@@ -76,15 +76,8 @@ module pmd_kbest_level
   localparam int unsigned HDR_W = $clog2(HDR_DEPTH);
 
   typedef struct packed {
-    re_tag_t                tag;
-    logic [ENGINE_W-1:0]    engine;
-    logic                   slow;
-    logic [K_W-1:0]         k;
-    mod_e                   modulation;
-    logic [3:0]             layers;
-    logic [NT_MAX-1:0]      zero;
-    logic [PED_SHIFT_W-1:0] ped_shift;
-    logic [K_W-1:0]         parents;
+    re_tag_t tag;
+    logic    slow;
   } header_t;
 
   // RE settings of this level
@@ -259,17 +252,7 @@ module pmd_kbest_level
 
   always_ff @(posedge clk) begin
     if (in_hdr_valid) begin
-      queue[write_index] <= '{
-          tag: in_tag,
-          engine: in_engine,
-          slow: in_slow,
-          k: in_k,
-          modulation: in_modulation,
-          layers: in_layers,
-          zero: in_zero,
-          ped_shift: in_ped_shift,
-          parents: survivors
-      };
+      queue[write_index] <= '{tag: in_tag, slow: in_slow};
     end
   end
 
@@ -290,15 +273,8 @@ module pmd_kbest_level
 
   always_ff @(posedge clk) begin
     if (pop) begin
-      out_tag        <= queue[read_index].tag;
-      out_engine     <= queue[read_index].engine;
-      out_slow       <= queue[read_index].slow;
-      out_k          <= queue[read_index].k;
-      out_modulation <= queue[read_index].modulation;
-      out_layers     <= queue[read_index].layers;
-      out_zero       <= queue[read_index].zero;
-      out_ped_shift  <= queue[read_index].ped_shift;
-      out_parents    <= queue[read_index].parents;
+      out_tag  <= queue[read_index].tag;
+      out_slow <= queue[read_index].slow;
     end
     if (!rst_n) begin
       out_hdr_valid <= 1'b0;
@@ -307,24 +283,59 @@ module pmd_kbest_level
     end
   end
 
-  // Queue only the received values of the levels below, because this level takes its own
-  // from the input and the levels above are done. The last level passes none on.
+  // Queue the search settings for the levels below, with only their received values, because
+  // this level takes its own from the input and the levels above are done. The last level
+  // hands on only the tag and the class.
   if (COORD > 0) begin : g_below
-    logic [COORD-1:0][KB_Z_W-1:0] z_queue[HDR_DEPTH];
-    logic [COORD-1:0][KB_Z_W-1:0] z_held;
+    typedef struct packed {
+      logic [ENGINE_W-1:0]          engine;
+      logic [K_W-1:0]               k;
+      mod_e                         modulation;
+      logic [3:0]                   layers;
+      logic [NT_MAX-1:0]            zero;
+      logic [PED_SHIFT_W-1:0]       ped_shift;
+      logic [K_W-1:0]               parents;
+      logic [COORD-1:0][KB_Z_W-1:0] z;
+    } search_t;
+
+    search_t                         search_queue[HDR_DEPTH];
+    logic    [COORD-1:0][KB_Z_W-1:0] z_held;
 
     always_ff @(posedge clk) begin
       if (in_hdr_valid) begin
-        z_queue[write_index] <= in_z[COORD-1:0];
+        search_queue[write_index] <= '{
+            engine: in_engine,
+            k: in_k,
+            modulation: in_modulation,
+            layers: in_layers,
+            zero: in_zero,
+            ped_shift: in_ped_shift,
+            parents: survivors,
+            z: in_z[COORD-1:0]
+        };
       end
       if (pop) begin
-        z_held <= z_queue[read_index];
+        out_engine     <= search_queue[read_index].engine;
+        out_k          <= search_queue[read_index].k;
+        out_modulation <= search_queue[read_index].modulation;
+        out_layers     <= search_queue[read_index].layers;
+        out_zero       <= search_queue[read_index].zero;
+        out_ped_shift  <= search_queue[read_index].ped_shift;
+        out_parents    <= search_queue[read_index].parents;
+        z_held         <= search_queue[read_index].z;
       end
     end
 
     assign out_z = (DEPTH * KB_Z_W)'(z_held);
   end else begin : g_last
-    assign out_z = '0;
+    assign out_engine     = '0;
+    assign out_k          = '0;
+    assign out_modulation = MOD_QPSK;
+    assign out_layers     = '0;
+    assign out_zero       = '0;
+    assign out_ped_shift  = '0;
+    assign out_parents    = '0;
+    assign out_z          = '0;
   end
 
 endmodule
