@@ -283,23 +283,26 @@ module pmd_kbest_level
     end
   end
 
-  // Queue the search settings for the levels below, with only their received values, because
-  // this level takes its own from the input and the levels above are done. The last level
-  // hands on only the tag and the class.
+  // Queue the search settings for the levels below, with only their received values and
+  // zero-layer flags, because this level takes its own from the input and the levels above are
+  // done. The last level hands on only the tag and the class.
   if (COORD > 0) begin : g_below
+    localparam int unsigned ZERO_KEPT = (COORD + 1) / 2;
+
     typedef struct packed {
       logic [ENGINE_W-1:0]          engine;
       logic [K_W-1:0]               k;
       mod_e                         modulation;
       logic [3:0]                   layers;
-      logic [NT_MAX-1:0]            zero;
+      logic [ZERO_KEPT-1:0]         zero;
       logic [PED_SHIFT_W-1:0]       ped_shift;
       logic [K_W-1:0]               parents;
       logic [COORD-1:0][KB_Z_W-1:0] z;
     } search_t;
 
-    search_t                         search_queue[HDR_DEPTH];
-    logic    [COORD-1:0][KB_Z_W-1:0] z_held;
+    search_t                             search_queue[HDR_DEPTH];
+    logic    [ZERO_KEPT-1:0]             zero_held;
+    logic    [    COORD-1:0][KB_Z_W-1:0] z_held;
 
     always_ff @(posedge clk) begin
       if (in_hdr_valid) begin
@@ -308,7 +311,7 @@ module pmd_kbest_level
             k: in_k,
             modulation: in_modulation,
             layers: in_layers,
-            zero: in_zero,
+            zero: in_zero[ZERO_KEPT-1:0],
             ped_shift: in_ped_shift,
             parents: survivors,
             z: in_z[COORD-1:0]
@@ -319,14 +322,15 @@ module pmd_kbest_level
         out_k          <= search_queue[read_index].k;
         out_modulation <= search_queue[read_index].modulation;
         out_layers     <= search_queue[read_index].layers;
-        out_zero       <= search_queue[read_index].zero;
+        zero_held      <= search_queue[read_index].zero;
         out_ped_shift  <= search_queue[read_index].ped_shift;
         out_parents    <= search_queue[read_index].parents;
         z_held         <= search_queue[read_index].z;
       end
     end
 
-    assign out_z = (DEPTH * KB_Z_W)'(z_held);
+    assign out_zero = NT_MAX'(zero_held);
+    assign out_z    = (DEPTH * KB_Z_W)'(z_held);
   end else begin : g_last
     assign out_engine     = '0;
     assign out_k          = '0;
