@@ -87,7 +87,6 @@ module pmd_kbest_level
   logic        [          7:0]              expanded;
   logic                                     skip;
   logic        [      K_W-1:0]              survivors;
-  logic signed [    ROW_W-1:0]              row            [PATH_KEPT];
   logic signed [   KB_R_W-1:0]              pivot;
 
   // Expanded parents per lane
@@ -137,20 +136,20 @@ module pmd_kbest_level
   end
 
   // Build the real row of R over the decided levels
+  logic signed [ROW_W-1:0] row[FIRST_KEPT:DEPTH-1];
+
   always_comb begin
-    for (int i = 0; i < PATH_KEPT; i++) begin
-      int unsigned d;
+    for (int d = FIRST_KEPT; d < DEPTH; d++) begin
       logic signed [ROW_W-1:0] real_part;
       logic signed [ROW_W-1:0] imag_part;
-      d = FIRST_KEPT + i;
       real_part = ROW_W'(row_re[d/2]);
       imag_part = ROW_W'(row_im[d/2]);
-      if (d <= COORD || d >= 2 * 32'(in_layers)) begin
-        row[i] = '0;
+      if (d <= COORD || 32'(d) >= 2 * 32'(in_layers)) begin
+        row[d] = '0;
       end else if (COORD % 2 == 0) begin
-        row[i] = (d % 2 == 0) ? real_part : -imag_part;
+        row[d] = (d % 2 == 0) ? real_part : -imag_part;
       end else begin
-        row[i] = (d % 2 == 0) ? imag_part : real_part;
+        row[d] = (d % 2 == 0) ? imag_part : real_part;
       end
     end
     pivot = row_re[COORD/2];
