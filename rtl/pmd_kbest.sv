@@ -101,16 +101,10 @@ module pmd_kbest
       link_layers[DEPTH]     <= ctx_layers[in.tag.ctx];
       link_zero[DEPTH]       <= ctx_zero[in.tag.ctx];
       link_ped_shift[DEPTH]  <= ctx_ped_shift[in.tag.ctx];
-      link_parents[DEPTH]    <= K_W'(1);
       for (int j = 0; j < NT_MAX; j++) begin
         link_z[DEPTH][2*j]   <= in.x_re[j];
         link_z[DEPTH][2*j+1] <= in.x_im[j];
       end
-    end
-    for (int lane = 0; lane < LANES; lane++) begin
-      link_ped[DEPTH][lane]  <= '0;
-      link_path[DEPTH][lane] <= '0;
-      link_last[DEPTH][lane] <= 1'b0;
     end
     if (!rst_n) begin
       link_hdr_valid[DEPTH] <= 1'b0;
@@ -127,6 +121,15 @@ module pmd_kbest
         link_valid[DEPTH][lane] <= accept && (32'(engine_count) & (LANES - 1)) == lane;
       end
     end
+  end
+
+  // Tie off the root's single parent
+  assign link_parents[DEPTH] = K_W'(1);
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_root_lane
+    assign link_ped[DEPTH][lane]  = '0;
+    assign link_path[DEPTH][lane] = '0;
+    assign link_last[DEPTH][lane] = 1'b0;
   end
 
   for (genvar coord = 0; coord < DEPTH; coord++) begin : g_level

@@ -205,17 +205,15 @@ module pmd_kbest_sorter
     end
   end
 
-  // Register the popped survivor with its path
+  // Register the popped survivor with its path. The levels below are still zero, so they are
+  // not registered.
+  logic [DEPTH-COORD-1:0][LEVEL_W-1:0] survivor_path;
+
   always_ff @(posedge clk) begin
     out_ped <= top.ped;
-    for (int d = 0; d < DEPTH; d++) begin
-      if (d == COORD) begin
-        out_path[d] <= top.level;
-      end else if (d > COORD) begin
-        out_path[d] <= paths[top.parent][d-COORD-1];
-      end else begin
-        out_path[d] <= '0;
-      end
+    survivor_path[0] <= top.level;
+    for (int d = 1; d < DEPTH - COORD; d++) begin
+      survivor_path[d] <= paths[top.parent][d-1];
     end
     if (!rst_n) begin
       out_active <= 1'b0;
@@ -229,5 +227,7 @@ module pmd_kbest_sorter
       out_valid  <= popping && top.valid && K_W'(count) < survivors;
     end
   end
+
+  assign out_path = (DEPTH * LEVEL_W)'(survivor_path) << (COORD * LEVEL_W);
 
 endmodule
