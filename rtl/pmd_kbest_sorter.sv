@@ -42,6 +42,20 @@ module pmd_kbest_sorter
   localparam int unsigned ROW_LEN = PAM_MAX - 2;
   localparam int unsigned KEY_W = PED_W + RANK_W + LEVEL_W;
 
+  // Bound the parents of a level, one at the first level and Mr times more at each level below,
+  // up to K
+  function automatic int unsigned parent_limit(int unsigned above);
+    int unsigned limit;
+    limit = 1;
+    for (int unsigned level = 0; level < above; level++) begin
+      limit = (limit * PAM_MAX < K_MAX) ? limit * PAM_MAX : K_MAX;
+    end
+    return limit;
+  endfunction
+
+  localparam int unsigned PARENTS = parent_limit(DECIDED);
+  localparam int unsigned PARENT_W = PARENTS > 1 ? $clog2(PARENTS) : 1;
+
   typedef enum logic [1:0] {
     ENGINE_IDLE = 2'd0,
     ENGINE_LOAD = 2'd1,
@@ -71,23 +85,25 @@ module pmd_kbest_sorter
   logic                                skip;
   logic   [      K_W-1:0]              survivors;
 
-  head_t                               heads        [K_MAX];
-  child_t                              rows         [K_MAX] [ROW_LEN];
-  logic   [PATH_KEPT-1:0][LEVEL_W-1:0] paths        [K_MAX];
+  head_t                               heads        [PARENTS];
+  child_t                              rows         [PARENTS] [ROW_LEN];
+  logic   [PATH_KEPT-1:0][LEVEL_W-1:0] paths        [PARENTS];
 
   logic                                load_start;
   logic                                loading;
   logic                                popping;
   logic                                ignore_ped;
   logic   [    KEY_W-1:0]              incoming_key;
-  logic   [    KEY_W-1:0]              key          [K_MAX];
+  logic   [    KEY_W-1:0]              key          [PARENTS];
   logic                                last_slot;
   logic                                clear;
   head_t                               incoming;
-  head_t                               current      [K_MAX];
-  logic   [    K_MAX-1:0]              ahead;
-  head_t                               updated      [K_MAX];
+  head_t                               current      [PARENTS];
+  logic   [  PARENTS-1:0]              ahead;
+  head_t                               updated      [PARENTS];
   head_t                               top;
+  logic   [ PARENT_W-1:0]              top_row;
+  logic   [ PARENT_W-1:0]              load_row;
 
   assign load_start = in_start && in_engine == ENGINE_W'(ENGINE);
   assign loading = load_start || phase == ENGINE_LOAD;
@@ -106,8 +122,8 @@ module pmd_kbest_sorter
           parent: top.parent,
           rank: top.rank + 1'b1,
           level: top.next_level,
-          next_ped: rows[top.parent][0].ped,
-          next_level: rows[top.parent][0].level
+          next_ped: rows[top_row][0].ped,
+          next_level: rows[top_row][0].level
       };
     end else begin
       incoming = '{
@@ -129,7 +145,7 @@ module pmd_kbest_sorter
   assign incoming_key = {ignore_ped ? '0 : incoming.ped, incoming.parent, incoming.rank};
 
   always_comb begin
-    for (int i = 0; i < K_MAX; i++) begin
+    for (int i = 0; i < PARENTS; i++) begin
       current[i] = heads[i];
       if (clear) begin
         current[i].valid = 1'b0;
@@ -141,9 +157,9 @@ module pmd_kbest_sorter
 
   // Insert, or pop the head and insert in the same step
   always_comb begin
-    for (int i = 0; i < K_MAX; i++) begin
+    for (int i = 0; i < PARENTS; i++) begin
       if (popping) begin
-        if (i + 1 < K_MAX && ahead[i+1]) begin
+        if (i + 1 < PARENTS && ahead[i+1]) begin
           updated[i] = current[i+1];
         end else if (i == 0 || ahead[i]) begin
           updated[i] = incoming;
@@ -189,18 +205,23 @@ module pmd_kbest_sorter
   end
 
   // Heads, child rows and parent paths
+  // Only valid parents are stored, because they alone fit in the level's bound on parents. The
+  // valid parents of an RE arrive first, so their ranks address the rows directly.
+  assign top_row  = PARENTS > 1 ? PARENT_W'(top.parent) : '0;
+  assign load_row = PARENTS > 1 ? PARENT_W'(incoming.parent) : '0;
+
   always_ff @(posedge clk) begin
     if (loading || popping) begin
       heads <= updated;
     end
-    if (loading) begin
+    if (loading && incoming.valid) begin
       for (int j = 0; j < ROW_LEN; j++) begin
-        rows[incoming.parent][j] <= '{ped: in_child_ped[j+2], level: in_child_level[j+2]};
+        rows[load_row][j] <= '{ped: in_child_ped[j+2], level: in_child_level[j+2]};
       end
-      paths[incoming.parent] <= in_path;
-    end else if (popping) begin
+      paths[load_row] <= in_path;
+    end else if (popping && top.valid) begin
       for (int j = 0; j + 1 < ROW_LEN; j++) begin
-        rows[top.parent][j] <= rows[top.parent][j+1];
+        rows[top_row][j] <= rows[top_row][j+1];
       end
     end
   end
@@ -213,7 +234,7 @@ module pmd_kbest_sorter
     out_ped <= top.ped;
     survivor_path[0] <= top.level;
     for (int d = 1; d < DEPTH - COORD; d++) begin
-      survivor_path[d] <= paths[top.parent][d-1];
+      survivor_path[d] <= paths[top_row][d-1];
     end
     if (!rst_n) begin
       out_active <= 1'b0;

@@ -3,12 +3,16 @@
 module pmd_kbest_sorter_checker
   import pmd_pkg::*;
 #(
-    parameter int unsigned LEVEL_W = 3
+    parameter int unsigned LEVEL_W = 3,
+    parameter int unsigned PARENTS = K_MAX
 ) (
     input logic               clk,
     input logic               rst_n,
     input logic [        1:0] phase,
     input logic               load_start,
+    input logic               loading,
+    input logic               incoming_valid,
+    input logic [    K_W-2:0] incoming_parent,
     input logic               popping,
     input logic [    K_W-2:0] count,
     input logic               skip,
@@ -36,6 +40,11 @@ module pmd_kbest_sorter_checker
   engine_free_at_load :
   assert property (load_start |-> phase == 2'd0)
   else $error("engine loaded while busy");
+
+  // Every valid parent has a head and a row
+  parents_within_bound :
+  assert property (loading && incoming_valid |-> 32'(incoming_parent) < PARENTS)
+  else $error("parent %0d beyond the level's %0d parents", incoming_parent, PARENTS);
 
   // The heads never run dry before the survivors are taken
   heads_cover_survivors :
