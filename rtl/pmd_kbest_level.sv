@@ -68,11 +68,17 @@ module pmd_kbest_level
 
   localparam int unsigned CHILD_W = $clog2(PAM_MAX + 1);
   localparam int unsigned ROW_W = KB_R_W + 1;
+  localparam int unsigned LATENCY_FAST = KBEST_LEVEL_FAST;
   localparam int unsigned LATENCY_SLOW = KBEST_LEVEL_SLOW;
   localparam int unsigned INTERVAL_FAST = K_FAST_MAX / LANES;
-  localparam int unsigned HDR_DEPTH = 1 << $clog2(
-      (LATENCY_SLOW + INTERVAL_FAST - 1) / INTERVAL_FAST
-  );
+  // Size the header queue for the most REs inside a level. A header stays LATENCY - 1 cycles.
+  // Fast REs are one RE interval apart, slow REs two, and a fast RE never follows a slow one
+  // inside the tree, so a mix holds no more than the fast class alone.
+  localparam int unsigned HDR_DEPTH_FAST = (LATENCY_FAST - 1 + INTERVAL_FAST - 1) / INTERVAL_FAST;
+  localparam int unsigned HDR_DEPTH_SLOW = (LATENCY_SLOW - 1 + 2 * INTERVAL_FAST - 1) /
+      (2 * INTERVAL_FAST);
+  localparam int unsigned HDR_DEPTH = HDR_DEPTH_FAST > HDR_DEPTH_SLOW ? HDR_DEPTH_FAST :
+      HDR_DEPTH_SLOW;
   localparam int unsigned HDR_W = $clog2(HDR_DEPTH);
 
   typedef struct packed {
@@ -261,8 +267,12 @@ module pmd_kbest_level
       read_index  <= '0;
       queue_count <= '0;
     end else begin
-      write_index <= write_index + HDR_W'(in_hdr_valid);
-      read_index  <= read_index + HDR_W'(pop);
+      if (in_hdr_valid) begin
+        write_index <= (write_index == HDR_W'(HDR_DEPTH - 1)) ? '0 : write_index + 1'b1;
+      end
+      if (pop) begin
+        read_index <= (read_index == HDR_W'(HDR_DEPTH - 1)) ? '0 : read_index + 1'b1;
+      end
       queue_count <= queue_count + (HDR_W + 1)'(in_hdr_valid) - (HDR_W + 1)'(pop);
     end
   end

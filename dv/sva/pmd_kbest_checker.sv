@@ -140,4 +140,8 @@ module pmd_kbest_checker
   fast_then_slow :
   cover property (in_hdr_valid && !in_slow ##[1:8] in_hdr_valid && in_slow);
 
+  // Cover a full header queue
+  queue_full :
+  cover property (32'(queue_count) == HDR_DEPTH);
+
 endmodule
