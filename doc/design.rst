@@ -120,10 +120,11 @@ QRD handover buffer     12 / 56   32 x 42 (1,344)    flops                  flop
 (``pmd_qrd_step``)
 MVE filter store        1         128 x 144 (18,432) 16 x fakeregfile 32x46 10 x fakeregfile 128x64 One row of F per context
 (``pmd_mve``)                                                                                       and layer
-K-best row store of     2         32 x 159 (5,088)   4 x fakeregfile 32x46  7 x fakeregfile 32x46   One copy per real level,
-layer 0 (``pmd_kbest``)                                                                             read once per RE
-K-best row stores of    2 per     32 x 127, 95, 63   flops                  layers 1 to 4: 6, 5, 5, Entries left of the
-layers 1 and up         layer     (4,064 or fewer)                          4 x fakeregfile 32x46,  diagonal are not kept
+K-best row store of     2         32 x 159 (5,088),  4 x fakeregfile 32x46  7 and 6 x fakeregfile   One copy per real level,
+layer 0 (``pmd_kbest``)           32 x 143 (4,576)                          32x46                   read once per RE
+K-best row stores of    2 per     32 x 127, 95, 63,  flops                  layers 1 to 4: 6, 5, 5, Entries left of the
+layers 1 and up         layer     32 x 111, 79, 47                          4 and 6, 5, 4, 4 x      diagonal are not kept
+                                  (4,064 or fewer)                          fakeregfile 32x46,
                                                                             then flops
 LMMSE group store       1         32 x 220 (7,040)   5 x fakeregfile 32x46  9 x fakeregfile 32x46   Read once per RE
 (``pmd_lmmse_llr``)
@@ -135,6 +136,11 @@ Packer group fields     1         32 x 102 (3,264)   flops                  flop
 RE issue context copy   1         32 x 18 (576)      flops                  flops                   4,096 bits or fewer,
 (``pmd_re_issue``)                                                                                  control state
 ======================= ========= ================== ====================== ======================= ==========================
+
+The two K-best row stores of a layer differ in width. The level of the real part of the
+layer reads the imaginary part of the diagonal entry, but the level of the imaginary part
+does not, so its store leaves it out and is 16 bits narrower. The table gives the real
+level's width first.
 
 The netlist that ``make elab`` writes for ``pmd_top_hs`` holds 75 macros: 8 in the RE
 buffer, 10 in the reorder buffer, 28 in the QRD, 16 in the MVE, 8 in the K-best levels
@@ -263,42 +269,78 @@ Area by unit
 ``make unit-bits`` counts the bits that each unit keeps in flops, as registers or as
 arrays of 4,096 bits or fewer, with its adder bits, multipliers and macros, and the README
 gives the table for both tops. The cell area per unit will come from ``make synth``, which
-has not yet finished for a full top. In the handset the K-best unit holds two thirds of these bits and the QRD
-a further 19 %. In the CPE the K-best unit holds 44 % and the QRD 36 %. R inversion comes
-next in both, and every other unit is below 3 %.
+has not yet finished for a full top. In the handset the K-best unit holds 61 % of these
+bits and the QRD a further 21 %. In the CPE the K-best unit holds 40 % and the QRD 39 %.
+R inversion comes next in both, and every other unit is at 3 % or below.
 
 The K-best levels cost the most because every level keeps a whole K-best list per
-sorter engine. In the handset a level has four engines, and each holds 16 parents with
-their next child (864 bits), the six children of every parent that are still to be merged
-(2,208 bits) and the 16 parent paths. The 32 engines of the handset hold 105,760 bits,
-38 % of all flops. The engine count follows from the RE interval, because an
-engine is busy for 2K cycles per RE, and every engine is sized for K of 16, because the
-slow class uses all four. The two expanders of a level add about 5,800 bits of pipeline.
+sorter engine. In the handset a level has four engines. An engine holds a head for each
+parent that its level can have, with the parent's next child (54 bits), a row with the
+six children of the parent that are still to be merged (138 bits) and the parent's path.
+A level can have 16 parents, except the first level, which has one, and the second, which
+has at most eight. The 32 engines of the handset hold 87,664 bits, 36 % of all bits in
+flops. The engine count follows from the RE interval, because an engine is busy for 2K
+cycles per RE, and every engine from the third level on is sized for K of 16, because the
+slow class uses all four. The two expanders of a level add about 4,600 bits of pipeline.
 
 The QRD costs its CORDIC lanes. Each of the four column steps in the handset runs a phase
 lane and three tree levels, each of 16 micro-rotation stages, so the QRD holds 28,075
 adder bits. Its handover buffers stay in flops because each is below the macro threshold.
-In the CPE the eight steps and the wider rows make the QRD three quarters the size of the
-K-best unit.
+In the CPE the eight steps and the wider rows make the QRD almost the size of the K-best
+unit.
 
 Where area is spent without a throughput reason
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The following cost area that no throughput figure needs. The first two have been cut, and
-the others are open.
+The K-best unit kept state that no throughput figure needs, and the table lists what has
+been cut. Each figure is the change in the K-best unit's bits in flops (registers and
+arrays) that ``make unit-bits SYNTH_TOP=pmd_top_hs`` measured across that cut alone. The
+cuts after the first two took the handset's K-best unit from 181,425 to 148,394 bits, and
+the CPE's from 206,365 to 175,347 bits and from 54 to 52 macros (``make unit-bits
+SYNTH_TOP=pmd_top_cpe``). Latency, throughput and LLRs did not change.
 
-* The header queue of a K-best level carried the received values of all eight real
-  coordinates, although a level needs only those of the levels below it. A level now
-  queues only those, which saves 5,600 bits in the handset.
-* Every parent path in a sorter engine held all eight coordinates (24 bits), although at
-  a level the coordinates at and below its own are still zero. An engine now keeps only
-  the decided coordinates, which saves 6,912 bits in the handset and 13,056 in the CPE.
-  The expander pipelines still carry the zeros.
+======================= ======================================================= ========
+Storage                 What was cut                                            Handset
+                                                                                bits
+======================= ======================================================= ========
+Level header queues     Received values of the levels at and above the level    5,600
+Sorter parent paths     Coordinates at and below the level, which are still     6,912
+                        zero (13,056 bits in the CPE)
+Expander paths          The same zero coordinates in every pipeline stage       1,890
+Expander rows           R entries and interference terms of the levels that     2,392
+                        are not decided yet
+Expander RE settings    Modulation, PED shift, list sizes and pivots, carried   4,752
+                        with every parent. Each stage now loads the settings it
+                        reads as the RE's first parent passes, because the lane
+                        keeps them until its next RE starts, K_FAST_MAX cycles
+                        later at the earliest.
+Zero-layer mask         The copy from before the permutation. The mask is now   128
+                        permuted in place when the parameters arrive.
+Row stores              Imaginary part of the diagonal in the store of the      1,584
+                        level of the imaginary part, which never reads it
+Level output registers  Received values that are still zero, and those of the   880
+                        last level, which passes none on
+Last level header       Search settings that only a level below would read      252
+Zero-layer flags        Flags of the layers that are already decided            108
+Constant flops          Path entries below a sorter's level, and the root's     429
+                        PED, path, last flag and parent count
+Sorter heads and rows   Heads and child rows for 16 parents in every engine.    17,760
+                        The first level has one parent and the second at most
+                        eight, whatever K, so their engines now have one and
+                        eight.
+Header queue depth      Eight entries in the handset and four in the CPE, where 2,856
+                        at most five and three REs are inside a level
+======================= ======================================================= ========
+
+These are still open:
+
+* The two levels of a layer keep separate copies of the layer's row, 32 words each. The
+  level of the imaginary part could hand the row on through its header queue, which has
+  five entries in the handset, if its store kept the imaginary part of the diagonal again.
 * Modulation and layer count are kept per context in the K-best unit, the list LLR unit,
   the LMMSE LLR unit and the packer, each as its own 32-entry copy of the
-  ``pmd_grp_info_if`` broadcast. The K-best unit keeps the zero-layer mask twice, before
-  and after the permutation. These copies are small (about 1,000 bits together), but the
-  RE tag could carry the few bits that the RE path needs.
+  ``pmd_grp_info_if`` broadcast. These copies are small (about 1,000 bits together), but
+  the RE tag could carry the few bits that the RE path needs.
 * The LMMSE LLR pipeline carries the axis labels, the bit map, the scale and the shift of
   a layer through all ten stages, although the labels are last used in stage 2, the scale
   in stage 6 and the shift in stage 7. About 350 of its 1,080 slot bits are unused.

@@ -457,7 +457,9 @@ width and range errors), M16 (the latency constant wraps, and slang rejects the 
 widths) and M30 (a generate loop past its arrays). M31 to M34 replaced them. M02 left the
 table because its line is gone (the RE issue no longer raises faults) and M41 replaced
 it. Of the DMA rows M35 to M40, M40 did not build (a Verilator width warning) and M42
-replaced it.
+replaced it. M23 left the table when the K-best sorter loops were bounded by the parents
+of their level, which removed its line. M43 was drawn from the same file in its place, run
+alone and killed by ``test_kbest``.
 
 Adding rows
 ~~~~~~~~~~~

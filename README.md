@@ -154,17 +154,19 @@ full tops are not known.
 | Top | Cells | Area | Macros | Worst setup slack | Measured by |
 | --- | --- | --- | --- | --- | --- |
 | `pmd_top_hs` | not measured | not measured | 75 | not measured | `make unit-bits SYNTH_TOP=pmd_top_hs` |
-| `pmd_top_cpe` | not measured | not measured | 215 | not measured | `make unit-bits SYNTH_TOP=pmd_top_cpe` |
+| `pmd_top_cpe` | not measured | not measured | 213 | not measured | `make unit-bits SYNTH_TOP=pmd_top_cpe` |
 
 The per-unit breakdown below was measured by `make unit-bits SYNTH_TOP=pmd_top_hs` and
 `make unit-bits SYNTH_TOP=pmd_top_cpe` on the elaborated netlist that synthesis starts
-from, after the K-best header queue and sorter path cuts. Bits in flops are registers plus
+from. The `pmd_kbest` row and the whole-top row were measured after the K-best cuts that
+`doc/design.rst` lists. The other rows and their shares come from an earlier run, so they do
+not add up to the whole top. Bits in flops are registers plus
 arrays of 4,096 bits or fewer, which are not put on macros. Memory macros are counted
 apart. The share is of all bits in flops.
 
 | Unit | Handset bits in flops | Adder bits | Multipliers | Macros | Share | CPE bits in flops | Adder bits | Multipliers | Macros | Share |
 | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: |
-| `pmd_kbest` | 181,425 | 45,626 | 80 | 8 | 65.8 % | 206,365 | 52,233 | 192 | 54 | 44.3 % |
+| `pmd_kbest` | 148,394 | 43,898 | 80 | 8 | 61.3 % | 175,347 | 48,969 | 192 | 52 | 40.4 % |
 | `pmd_qrd` | 51,300 | 28,075 | 47 | 28 | 18.6 % | 169,298 | 69,818 | 111 | 104 | 36.3 % |
 | `pmd_rinv` | 10,749 | 2,167 | 33 | 0 | 3.9 % | 27,500 | 3,395 | 33 | 0 | 5.9 % |
 | `pmd_pack` | 7,210 | 814 | 16 | 10 | 2.6 % | 10,055 | 1,154 | 16 | 18 | 2.2 % |
@@ -177,7 +179,7 @@ apart. The share is of all bits in flops.
 | `pmd_regs` | 1,665 | 652 | 0 | 0 | 0.6 % | 1,749 | 652 | 0 | 0 | 0.4 % |
 | `pmd_job_queue` | 1,252 | 82 | 0 | 0 | 0.5 % | 1,252 | 82 | 0 | 0 | 0.3 % |
 | `pmd_dma` |  |  |  |  |  | 10,340 | 879 | 8 | 4 | 2.2 % |
-| Whole top | 275,793 | 85,000 | 231 | 75 | 100 % | 466,034 | 139,361 | 439 | 215 | 100 % |
+| Whole top | 242,030 | 83,245 | 231 | 75 | 100 % | 434,284 | 136,070 | 439 | 213 | 100 % |
 
 `doc/design.rst` (Area by unit) explains the largest items and lists the area that no
 throughput figure needs.
@@ -205,10 +207,10 @@ The test suite passes with these items open. Each has its reason.
    stay in flops because each is 4,096 bits or fewer (see the storage table in
    `doc/design.rst`). The macro models in `dv/macros` return the old word when a read
    meets a write of the same word, a case that the macros' Liberty views do not define.
-4. Area is far above the review's estimate. Two thirds of the handset's bits in flops are
-   in the K-best levels (see the full-top results). Of the area that `doc/design.rst` lists
-   as having no throughput reason, only the K-best header queues and sorter paths have been
-   cut.
+4. Area is far above the review's estimate. 61 % of the handset's bits in flops are in
+   the K-best levels (see the full-top results). Of the area that `doc/design.rst` lists
+   as having no throughput reason, the K-best items have been cut except the second row
+   store of each layer, and the items of the other units are open.
 5. `make synth` keeps the units as modules so that it can report each unit's cells and
    area. Constants and unused outputs do not cross a kept module boundary, so the logic
    behind the handset's tied-off CPE inputs stays in the netlist, and the cell count will
