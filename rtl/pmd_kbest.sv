@@ -30,7 +30,6 @@ module pmd_kbest
   logic    [            3:0]              ctx_layers     [    CTX];
   mod_e                                   ctx_modulation [    CTX];
   logic    [        K_W-1:0]              ctx_k          [    CTX];
-  logic    [     NT_MAX-1:0]              ctx_zero_layer [    CTX];
   logic    [     NT_MAX-1:0]              ctx_zero       [    CTX];
   logic    [PED_SHIFT_W-1:0]              ctx_ped_shift  [    CTX];
 
@@ -61,17 +60,19 @@ module pmd_kbest
   logic                                   final_slot;
 
   // Keep each context's group settings
+  // Permute the zero-layer mask in place when the parameters arrive. Every allocation brings
+  // one information broadcast and then one parameter broadcast, so the mask is permuted once.
   always_ff @(posedge clk) begin
     if (info.valid) begin
       ctx_layers[info.ctx]     <= info.layers;
       ctx_modulation[info.ctx] <= info.modulation;
       ctx_k[info.ctx]          <= info.k;
-      ctx_zero_layer[info.ctx] <= info.zero_layer;
+      ctx_zero[info.ctx]       <= info.zero_layer;
     end
     if (param.valid) begin
       ctx_ped_shift[param.ctx] <= param.ped_shift;
       for (int j = 0; j < NT_MAX; j++) begin
-        ctx_zero[param.ctx][j] <= ctx_zero_layer[param.ctx][param.perm[j]];
+        ctx_zero[param.ctx][j] <= ctx_zero[param.ctx][param.perm[j]];
       end
     end
   end
@@ -100,16 +101,10 @@ module pmd_kbest
       link_layers[DEPTH]     <= ctx_layers[in.tag.ctx];
       link_zero[DEPTH]       <= ctx_zero[in.tag.ctx];
       link_ped_shift[DEPTH]  <= ctx_ped_shift[in.tag.ctx];
-      link_parents[DEPTH]    <= K_W'(1);
       for (int j = 0; j < NT_MAX; j++) begin
         link_z[DEPTH][2*j]   <= in.x_re[j];
         link_z[DEPTH][2*j+1] <= in.x_im[j];
       end
-    end
-    for (int lane = 0; lane < LANES; lane++) begin
-      link_ped[DEPTH][lane]  <= '0;
-      link_path[DEPTH][lane] <= '0;
-      link_last[DEPTH][lane] <= 1'b0;
     end
     if (!rst_n) begin
       link_hdr_valid[DEPTH] <= 1'b0;
@@ -128,12 +123,24 @@ module pmd_kbest
     end
   end
 
+  // Tie off the root's single parent
+  assign link_parents[DEPTH] = K_W'(1);
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_root_lane
+    assign link_ped[DEPTH][lane]  = '0;
+    assign link_path[DEPTH][lane] = '0;
+    assign link_last[DEPTH][lane] = 1'b0;
+  end
+
   for (genvar coord = 0; coord < DEPTH; coord++) begin : g_level
     // Only the entries from the diagonal on are kept, because a level
-    // masks every entry left of its own coordinate.
+    // masks every entry left of its own coordinate. The imaginary level of a
+    // layer also drops the imaginary part of the diagonal, which it never reads.
     localparam int unsigned LAYER = coord / 2;
     localparam int unsigned ENTRIES = NT_MAX - LAYER;
-    localparam int unsigned ROW_WORD_W = 2 * ENTRIES * KB_R_W + PIVOT_SQ_W;
+    localparam int unsigned FIRST_IMAG = coord % 2;
+    localparam int unsigned IMAG_KEPT = ENTRIES - FIRST_IMAG;
+    localparam int unsigned ROW_WORD_W = (ENTRIES + IMAG_KEPT) * KB_R_W + PIVOT_SQ_W;
 
     logic        [ROW_WORD_W-1:0] write_word;
     logic        [ROW_WORD_W-1:0] read_word;
@@ -145,8 +152,10 @@ module pmd_kbest
     always_comb begin
       write_word = '0;
       for (int entry = 0; entry < ENTRIES; entry++) begin
-        write_word[(2*entry)*KB_R_W+:KB_R_W]   = param.kb_r_re[LAYER][LAYER+entry];
-        write_word[(2*entry+1)*KB_R_W+:KB_R_W] = param.kb_r_im[LAYER][LAYER+entry];
+        write_word[entry*KB_R_W+:KB_R_W] = param.kb_r_re[LAYER][LAYER+entry];
+      end
+      for (int entry = FIRST_IMAG; entry < ENTRIES; entry++) begin
+        write_word[(ENTRIES+entry-FIRST_IMAG)*KB_R_W+:KB_R_W] = param.kb_r_im[LAYER][LAYER+entry];
       end
       write_word[ROW_WORD_W-1-:PIVOT_SQ_W] = param_pivot_sq[LAYER];
     end
@@ -165,15 +174,17 @@ module pmd_kbest
         .read_data    (read_word)
     );
 
-    // Unpack, with zeros left of the diagonal
+    // Unpack, with zeros for the entries not kept
     always_comb begin
       for (int k = 0; k < NT_MAX; k++) begin
         row_re[k] = '0;
         row_im[k] = '0;
       end
       for (int entry = 0; entry < ENTRIES; entry++) begin
-        row_re[LAYER+entry] = read_word[(2*entry)*KB_R_W+:KB_R_W];
-        row_im[LAYER+entry] = read_word[(2*entry+1)*KB_R_W+:KB_R_W];
+        row_re[LAYER+entry] = read_word[entry*KB_R_W+:KB_R_W];
+      end
+      for (int entry = FIRST_IMAG; entry < ENTRIES; entry++) begin
+        row_im[LAYER+entry] = read_word[(ENTRIES+entry-FIRST_IMAG)*KB_R_W+:KB_R_W];
       end
       pivot_sq = read_word[ROW_WORD_W-1-:PIVOT_SQ_W];
     end

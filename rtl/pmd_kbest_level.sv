@@ -10,7 +10,10 @@ module pmd_kbest_level
     localparam int unsigned LEVEL_W = $clog2(PAM_MAX),
     localparam int unsigned ENGINES = 2 * LANES,
     localparam int unsigned ENGINE_W = $clog2(ENGINES),
-    localparam int unsigned PIVOT_SQ_W = 2 * KB_R_W - 1
+    localparam int unsigned PIVOT_SQ_W = 2 * KB_R_W - 1,
+    localparam int unsigned DECIDED = DEPTH - 1 - COORD,
+    localparam int unsigned PATH_KEPT = DECIDED > 0 ? DECIDED : 1,
+    localparam int unsigned FIRST_KEPT = DEPTH - PATH_KEPT
 ) (
     input logic clk,
     input logic rst_n,
@@ -65,64 +68,60 @@ module pmd_kbest_level
 
   localparam int unsigned CHILD_W = $clog2(PAM_MAX + 1);
   localparam int unsigned ROW_W = KB_R_W + 1;
+  localparam int unsigned LATENCY_FAST = KBEST_LEVEL_FAST;
   localparam int unsigned LATENCY_SLOW = KBEST_LEVEL_SLOW;
   localparam int unsigned INTERVAL_FAST = K_FAST_MAX / LANES;
-  localparam int unsigned HDR_DEPTH = 1 << $clog2(
-      (LATENCY_SLOW + INTERVAL_FAST - 1) / INTERVAL_FAST
-  );
+  // Size the header queue for the most REs inside a level. A header stays LATENCY - 1 cycles.
+  // Fast REs are one RE interval apart, slow REs two, and a fast RE never follows a slow one
+  // inside the tree, so a mix holds no more than the fast class alone.
+  localparam int unsigned HDR_DEPTH_FAST = (LATENCY_FAST - 1 + INTERVAL_FAST - 1) / INTERVAL_FAST;
+  localparam int unsigned HDR_DEPTH_SLOW = (LATENCY_SLOW - 1 + 2 * INTERVAL_FAST - 1) /
+      (2 * INTERVAL_FAST);
+  localparam int unsigned HDR_DEPTH = HDR_DEPTH_FAST > HDR_DEPTH_SLOW ? HDR_DEPTH_FAST :
+      HDR_DEPTH_SLOW;
   localparam int unsigned HDR_W = $clog2(HDR_DEPTH);
-  localparam int unsigned Z_KEPT = COORD > 0 ? COORD : 1;
 
   typedef struct packed {
-    re_tag_t                       tag;
-    logic [ENGINE_W-1:0]           engine;
-    logic                          slow;
-    logic [K_W-1:0]                k;
-    mod_e                          modulation;
-    logic [3:0]                    layers;
-    logic [NT_MAX-1:0]             zero;
-    logic [PED_SHIFT_W-1:0]        ped_shift;
-    logic [K_W-1:0]                parents;
-    logic [Z_KEPT-1:0][KB_Z_W-1:0] z;
+    re_tag_t tag;
+    logic    slow;
   } header_t;
 
   // RE settings of this level
-  logic                                    active;
-  logic                                    hold;
-  logic        [ CHILD_W-1:0]              children;
-  logic        [         7:0]              expanded;
-  logic                                    skip;
-  logic        [     K_W-1:0]              survivors;
-  logic signed [   ROW_W-1:0]              row            [    DEPTH];
-  logic signed [  KB_R_W-1:0]              pivot;
+  logic                                     active;
+  logic                                     hold;
+  logic        [  CHILD_W-1:0]              children;
+  logic        [          7:0]              expanded;
+  logic                                     skip;
+  logic        [      K_W-1:0]              survivors;
+  logic signed [   KB_R_W-1:0]              pivot;
 
   // Expanded parents per lane
-  logic                                    exp_start      [    LANES];
-  logic                                    exp_valid      [    LANES];
-  logic        [ENGINE_W-1:0]              exp_engine     [    LANES];
-  logic                                    exp_slow       [    LANES];
-  logic        [ CHILD_W-1:0]              exp_children   [    LANES];
-  logic                                    exp_skip       [    LANES];
-  logic        [     K_W-1:0]              exp_survivors  [    LANES];
-  logic        [   DEPTH-1:0][LEVEL_W-1:0] exp_path       [    LANES];
-  logic        [   PED_W-1:0]              exp_child_ped  [    LANES] [PAM_MAX];
-  logic        [ LEVEL_W-1:0]              exp_child_level[    LANES] [PAM_MAX];
+  logic                                     exp_start      [    LANES];
+  logic                                     exp_valid      [    LANES];
+  logic        [ ENGINE_W-1:0]              exp_engine     [    LANES];
+  logic                                     exp_slow       [    LANES];
+  logic        [  CHILD_W-1:0]              exp_children   [    LANES];
+  logic                                     exp_skip       [    LANES];
+  logic        [      K_W-1:0]              exp_survivors  [    LANES];
+  logic        [PATH_KEPT-1:0][LEVEL_W-1:0] exp_path       [    LANES];
+  logic        [    PED_W-1:0]              exp_child_ped  [    LANES] [PAM_MAX];
+  logic        [  LEVEL_W-1:0]              exp_child_level[    LANES] [PAM_MAX];
 
   // Engine outputs and state
-  logic                                    engine_active  [  ENGINES];
-  logic                                    engine_start   [  ENGINES];
-  logic                                    engine_last    [  ENGINES];
-  logic                                    engine_valid   [  ENGINES];
-  logic        [   PED_W-1:0]              engine_ped     [  ENGINES];
-  logic        [   DEPTH-1:0][LEVEL_W-1:0] engine_path    [  ENGINES];
-  logic        [ ENGINES-1:0]              engine_first;
+  logic                                     engine_active  [  ENGINES];
+  logic                                     engine_start   [  ENGINES];
+  logic                                     engine_last    [  ENGINES];
+  logic                                     engine_valid   [  ENGINES];
+  logic        [    PED_W-1:0]              engine_ped     [  ENGINES];
+  logic        [    DEPTH-1:0][LEVEL_W-1:0] engine_path    [  ENGINES];
+  logic        [  ENGINES-1:0]              engine_first;
 
   // Header queue, in RE order
-  header_t                                 queue          [HDR_DEPTH];
-  logic        [   HDR_W-1:0]              write_index;
-  logic        [   HDR_W-1:0]              read_index;
-  logic        [     HDR_W:0]              queue_count;
-  logic                                    pop;
+  header_t                                  queue          [HDR_DEPTH];
+  logic        [    HDR_W-1:0]              write_index;
+  logic        [    HDR_W-1:0]              read_index;
+  logic        [      HDR_W:0]              queue_count;
+  logic                                     pop;
 
   // Derive the level's settings from the header
   always_comb begin
@@ -142,9 +141,11 @@ module pmd_kbest_level
     survivors = skip ? K_W'(expanded) : in_k;
   end
 
-  // Build the real row of R for this coordinate, masked to the decided levels
+  // Build the real row of R over the decided levels
+  logic signed [ROW_W-1:0] row[FIRST_KEPT:DEPTH-1];
+
   always_comb begin
-    for (int d = 0; d < DEPTH; d++) begin
+    for (int d = FIRST_KEPT; d < DEPTH; d++) begin
       logic signed [ROW_W-1:0] real_part;
       logic signed [ROW_W-1:0] imag_part;
       real_part = ROW_W'(row_re[d/2]);
@@ -160,6 +161,8 @@ module pmd_kbest_level
     pivot = row_re[COORD/2];
   end
 
+  // Expand only the decided coordinates of each parent path. The coordinates from this level
+  // down are still zero.
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     pmd_kbest_expand #(
         .NT_MAX  (NT_MAX),
@@ -171,7 +174,7 @@ module pmd_kbest_level
         .in_start       (in_start[lane]),
         .in_valid       (in_valid[lane]),
         .in_ped         (in_ped[lane]),
-        .in_path        (in_path[lane]),
+        .in_path        (in_path[lane][DEPTH-1-:PATH_KEPT]),
         .re_engine      (in_engine),
         .re_slow        (in_slow),
         .re_hold        (hold),
@@ -252,22 +255,9 @@ module pmd_kbest_level
   // Queue headers from input to first survivor
   assign pop = |engine_first;
 
-  // Queue only the received values of the levels below, because this level takes its own
-  // from the input and the levels above are done.
   always_ff @(posedge clk) begin
     if (in_hdr_valid) begin
-      queue[write_index] <= '{
-          tag: in_tag,
-          engine: in_engine,
-          slow: in_slow,
-          k: in_k,
-          modulation: in_modulation,
-          layers: in_layers,
-          zero: in_zero,
-          ped_shift: in_ped_shift,
-          parents: survivors,
-          z: in_z[Z_KEPT-1:0]
-      };
+      queue[write_index] <= '{tag: in_tag, slow: in_slow};
     end
   end
 
@@ -277,8 +267,12 @@ module pmd_kbest_level
       read_index  <= '0;
       queue_count <= '0;
     end else begin
-      write_index <= write_index + HDR_W'(in_hdr_valid);
-      read_index  <= read_index + HDR_W'(pop);
+      if (in_hdr_valid) begin
+        write_index <= (write_index == HDR_W'(HDR_DEPTH - 1)) ? '0 : write_index + 1'b1;
+      end
+      if (pop) begin
+        read_index <= (read_index == HDR_W'(HDR_DEPTH - 1)) ? '0 : read_index + 1'b1;
+      end
       queue_count <= queue_count + (HDR_W + 1)'(in_hdr_valid) - (HDR_W + 1)'(pop);
     end
   end
@@ -288,22 +282,73 @@ module pmd_kbest_level
 
   always_ff @(posedge clk) begin
     if (pop) begin
-      out_tag        <= queue[read_index].tag;
-      out_engine     <= queue[read_index].engine;
-      out_slow       <= queue[read_index].slow;
-      out_k          <= queue[read_index].k;
-      out_modulation <= queue[read_index].modulation;
-      out_layers     <= queue[read_index].layers;
-      out_zero       <= queue[read_index].zero;
-      out_ped_shift  <= queue[read_index].ped_shift;
-      out_parents    <= queue[read_index].parents;
-      out_z          <= (DEPTH * KB_Z_W)'(queue[read_index].z);
+      out_tag  <= queue[read_index].tag;
+      out_slow <= queue[read_index].slow;
     end
     if (!rst_n) begin
       out_hdr_valid <= 1'b0;
     end else begin
       out_hdr_valid <= pop;
     end
+  end
+
+  // Queue the search settings for the levels below, with only their received values and
+  // zero-layer flags, because this level takes its own from the input and the levels above are
+  // done. The last level hands on only the tag and the class.
+  if (COORD > 0) begin : g_below
+    localparam int unsigned ZERO_KEPT = (COORD + 1) / 2;
+
+    typedef struct packed {
+      logic [ENGINE_W-1:0]          engine;
+      logic [K_W-1:0]               k;
+      mod_e                         modulation;
+      logic [3:0]                   layers;
+      logic [ZERO_KEPT-1:0]         zero;
+      logic [PED_SHIFT_W-1:0]       ped_shift;
+      logic [K_W-1:0]               parents;
+      logic [COORD-1:0][KB_Z_W-1:0] z;
+    } search_t;
+
+    search_t                             search_queue[HDR_DEPTH];
+    logic    [ZERO_KEPT-1:0]             zero_held;
+    logic    [    COORD-1:0][KB_Z_W-1:0] z_held;
+
+    always_ff @(posedge clk) begin
+      if (in_hdr_valid) begin
+        search_queue[write_index] <= '{
+            engine: in_engine,
+            k: in_k,
+            modulation: in_modulation,
+            layers: in_layers,
+            zero: in_zero[ZERO_KEPT-1:0],
+            ped_shift: in_ped_shift,
+            parents: survivors,
+            z: in_z[COORD-1:0]
+        };
+      end
+      if (pop) begin
+        out_engine     <= search_queue[read_index].engine;
+        out_k          <= search_queue[read_index].k;
+        out_modulation <= search_queue[read_index].modulation;
+        out_layers     <= search_queue[read_index].layers;
+        zero_held      <= search_queue[read_index].zero;
+        out_ped_shift  <= search_queue[read_index].ped_shift;
+        out_parents    <= search_queue[read_index].parents;
+        z_held         <= search_queue[read_index].z;
+      end
+    end
+
+    assign out_zero = NT_MAX'(zero_held);
+    assign out_z    = (DEPTH * KB_Z_W)'(z_held);
+  end else begin : g_last
+    assign out_engine     = '0;
+    assign out_k          = '0;
+    assign out_modulation = MOD_QPSK;
+    assign out_layers     = '0;
+    assign out_zero       = '0;
+    assign out_ped_shift  = '0;
+    assign out_parents    = '0;
+    assign out_z          = '0;
   end
 
 endmodule
