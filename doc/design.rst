@@ -271,12 +271,14 @@ either unit holds work, and CTRL.KBEST_CLK_FORCE or reset holds it open.
 Area by unit
 ------------
 
-``make unit-bits`` counts the bits that each unit keeps in flops, as registers or as
-arrays of 4,096 bits or fewer, with its adder bits, multipliers and macros, and the README
-gives the table for both tops. The cell area per unit will come from ``make synth``, which
-has not yet finished for a full top. In the handset the K-best unit holds 61 % of these
-bits and the QRD a further 21 %. In the CPE the K-best unit holds 40 % and the QRD 39 %.
-R inversion comes next in both, and every other unit is at 3 % or below.
+``make synth`` of a full top reports the cells, area and macros of every unit from the
+synthesized hierarchy, and ``make unit-bits`` counts the bits that each unit keeps in
+flops, as registers or as arrays of 4,096 bits or fewer, with its adder bits, multipliers
+and macros. The README gives both tables for both tops. In the handset the K-best unit
+takes 60 % of the area and the QRD 19 %, and in the CPE the K-best unit takes 41 % and the
+QRD 37 % (before the area cuts listed below). By bits in flops after the cuts, the K-best
+unit holds 61 % of the handset and 40 % of the CPE, and the QRD 21 % and 39 %. R
+inversion comes next in both, and every other unit is at 5 % of the area or below.
 
 The K-best levels cost the most because every level keeps a whole K-best list per
 sorter engine. In the handset a level has four engines. An engine holds a head for each

@@ -518,18 +518,16 @@ checked against a target.
 ================================================ ============ ============================
 Measure                                          Result       Run
 ================================================ ============ ============================
-Lines of ``rtl/``                                94.4 %       ``make coverage``
-Branches of ``rtl/``                             95.3 %       ``make coverage``
-Checker cover points hit, counted per build      167 of 245   ``make coverage``
+Lines of ``rtl/``                                91.3 %       ``make coverage``
+Branches of ``rtl/``                             91.7 %       ``make coverage``
+Checker cover points hit, counted per build      190 of 277   ``make coverage``
 ================================================ ============ ============================
 
 A cover point is counted for each checker instance in each build that compiles it, so
-the total counts most cover statements several times. The count in the table was measured
-before ``write_bursts_full`` and ``fault_merge_both_sides`` were added, when three cover
-statements were never hit by any build. These two cases now reach eight write bursts in
-flight on the AXI master and a fault in both queues of the DMA fault merge, and each
-checks the checker's own count. ``make coverage`` has not been rerun since. The third, the
-QRD holding a group in every one of its 16 slots, is not reached from the ports of either
-top. In top-level runs made to reach it, which held the LLR output or fed groups at the
+the total counts most cover statements several times. ``write_bursts_full`` and
+``fault_merge_both_sides`` reach eight write bursts in flight on the AXI master and a
+fault in both queues of the DMA fault merge, and each checks the checker's own count.
+One cover statement, the QRD holding a group in every one of its 16 slots, is not
+reached from the ports of either top. In top-level runs made to reach it, which held the LLR output or fed groups at the
 QRD's rate and are not kept in the suite, its output was never held, so it held at most 11
 groups in the CPE and 12 in the handset, its latency over its interval.

@@ -118,7 +118,7 @@ Each figure names the command that measured it. Targets are the requirements'.
 | DMA read side, cycles per 8-layer 2-RB group at read latency 64 / 128 | 192 | 97 / 124 | `make test` (`test_dma_read[sustained_rate]`) |
 | Job queue neither loses nor duplicates a completion | proof | proved (k-induction) | `make formal` |
 | DMA write engine retires every group once and in order, read engine routes every beat to its stream | proof | proved (k-induction) | `make formal` |
-| Line and branch coverage of `rtl/` | 90 % | 94.4 % lines, 95.3 % branches | `make coverage` |
+| Line and branch coverage of `rtl/` | 90 % | 91.3 % lines, 91.7 % branches | `make coverage` |
 | Mutants killed or proved equivalent, 36 rows (30 core, 6 DMA) | at most 2 waived | 29 killed, 6 proved, 1 waived | `make mutants` |
 
 Synthesis of single units through their test wrappers, before placement, at the slow
@@ -156,39 +156,62 @@ above 40,000 cells and is laid out unit by unit.
 ### Full tops
 
 `make synth` keeps the units as modules (`SYNTH_HIERARCHICAL=1` in `syn/config.mk`) and
-writes the cells, area and macros of each unit to `unit_area.txt` in its build folder.
-Neither top has finished `make synth` (known issue 1), so the cells, area and slack of the
-full tops are not known.
+writes the cells, area and macros of each unit to `unit_area.txt` in its build folder. The
+full tops are mapped with the flow's ABC area script (`ABC_AREA=1`), because a handset run
+with the default speed script was still mapping after 1 hour 50 minutes (known issue 1).
+Slack is for the slow corner, on data pins, before placement and with ideal clocks. Both
+runs were made on the RTL as it stood before the area cuts that `doc/design.rst` lists
+(Where area is spent without a throughput reason), which took the handset's bits in flops
+from 275,061 to 241,523 and the CPE's from 465,302 to 433,853.
 
-| Top | Cells | Area | Macros | Worst setup slack | Measured by |
-| --- | --- | --- | --- | --- | --- |
-| `pmd_top_hs` | not measured | not measured | 75 | not measured | `make unit-bits SYNTH_TOP=pmd_top_hs` |
-| `pmd_top_cpe` | not measured | not measured | 213 | not measured | `make unit-bits SYNTH_TOP=pmd_top_cpe` |
+| Top | Cells | Area (um^2) | Macros | Worst setup slack | Run time, peak memory | Measured by |
+| --- | ---: | ---: | ---: | --- | --- | --- |
+| `pmd_top_hs` | 2,560,582 | 327,285 | 75 | +420.7 ps (APB read data, input to output) | 1 h 48 min, 10.2 GB | `make synth SYNTH_TOP=pmd_top_hs ABC_AREA=1` |
+| `pmd_top_cpe` | 3,947,865 | 524,879 | 215 | -701.8 ps (QRD output valid, known issue 1) | 2 h 26 min, 12.4 GB | `make synth SYNTH_TOP=pmd_top_cpe ABC_AREA=1 CORNERS=WC` |
 
-The per-unit breakdown below was measured by `make unit-bits SYNTH_TOP=pmd_top_hs` and
+Cells and area per unit of the same runs, from the synthesized hierarchy. The DMA row
+adds up its kept modules. The share is of the top's area, and the rest of the area is
+the glue logic of the tops and the core.
+
+| Unit | Handset cells | Area (um^2) | Macros | Share | CPE cells | Area (um^2) | Macros | Share |
+| --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: |
+| `pmd_kbest` | 1,550,045 | 196,316 | 8 | 60.0 % | 1,673,133 | 217,442 | 54 | 41.4 % |
+| `pmd_qrd` | 467,660 | 61,648 | 28 | 18.8 % | 1,434,872 | 192,050 | 104 | 36.6 % |
+| `pmd_rinv` | 153,449 | 17,768 | 0 | 5.4 % | 213,848 | 26,908 | 0 | 5.1 % |
+| `pmd_mve` | 87,217 | 11,278 | 16 | 3.4 % | 177,779 | 23,263 | 10 | 4.4 % |
+| `pmd_list_llr` | 82,321 | 9,757 | 0 | 3.0 % | 91,806 | 10,930 | 0 | 2.1 % |
+| `pmd_pack` | 65,717 | 9,291 | 10 | 2.8 % | 79,225 | 11,950 | 18 | 2.3 % |
+| `pmd_lmmse_llr` | 77,487 | 9,223 | 5 | 2.8 % | 80,651 | 10,049 | 9 | 1.9 % |
+| `pmd_ingest` | 46,115 | 5,452 | 0 | 1.7 % | 79,089 | 9,753 | 0 | 1.9 % |
+| `pmd_re_issue` | 7,071 | 3,142 | 8 | 1.0 % | 10,130 | 5,736 | 16 | 1.1 % |
+| `pmd_select` | 9,484 | 1,515 | 0 | 0.5 % | 33,699 | 5,536 | 0 | 1.1 % |
+| `pmd_regs` | 11,174 | 1,491 | 0 | 0.5 % | 12,922 | 1,652 | 0 | 0.3 % |
+| `pmd_job_queue` | 2,834 | 403 | 0 | 0.1 % | 5,413 | 881 | 0 | 0.2 % |
+| `pmd_dma` |  |  |  |  | 54,654 | 8,633 | 4 | 1.6 % |
+| Whole top | 2,560,582 | 327,285 | 75 | 100 % | 3,947,865 | 524,879 | 215 | 100 % |
+
+The bits that each unit keeps, measured by `make unit-bits SYNTH_TOP=pmd_top_hs` and
 `make unit-bits SYNTH_TOP=pmd_top_cpe` on the elaborated netlist that synthesis starts
-from. The `pmd_kbest` row and the whole-top row were measured after the K-best cuts that
-`doc/design.rst` lists. The other rows and their shares come from an earlier run, so they do
-not add up to the whole top. Bits in flops are registers plus
-arrays of 4,096 bits or fewer, which are not put on macros. Memory macros are counted
-apart. The share is of all bits in flops.
+from, are given below for the shipped RTL. Bits in flops are registers plus arrays of
+4,096 bits or fewer, which are not put on macros. Memory macros are counted apart. The
+share is of all bits in flops.
 
 | Unit | Handset bits in flops | Adder bits | Multipliers | Macros | Share | CPE bits in flops | Adder bits | Multipliers | Macros | Share |
 | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: |
-| `pmd_kbest` | 148,394 | 43,898 | 80 | 8 | 61.3 % | 175,347 | 48,969 | 192 | 52 | 40.4 % |
-| `pmd_qrd` | 51,300 | 28,075 | 47 | 28 | 18.6 % | 169,298 | 69,818 | 111 | 104 | 36.3 % |
-| `pmd_rinv` | 10,749 | 2,167 | 33 | 0 | 3.9 % | 27,500 | 3,395 | 33 | 0 | 5.9 % |
-| `pmd_list_llr` | 7,165 | 3,932 | 6 | 0 | 2.6 % | 8,664 | 6,189 | 6 | 0 | 1.9 % |
-| `pmd_pack` | 7,141 | 816 | 16 | 10 | 2.6 % | 10,055 | 1,156 | 16 | 18 | 2.2 % |
-| `pmd_lmmse_llr` | 3,809 | 1,882 | 16 | 5 | 1.4 % | 4,524 | 1,883 | 16 | 9 | 1.0 % |
-| `pmd_mve` | 3,323 | 778 | 16 | 16 | 1.2 % | 7,376 | 1,548 | 32 | 10 | 1.6 % |
-| `pmd_ingest` | 3,204 | 687 | 17 | 0 | 1.2 % | 6,900 | 965 | 25 | 0 | 1.5 % |
-| `pmd_select` | 2,463 | 17 | 0 | 0 | 0.9 % | 9,407 | 17 | 0 | 0 | 2.0 % |
-| `pmd_regs` | 1,664 | 604 | 0 | 0 | 0.6 % | 1,749 | 604 | 0 | 0 | 0.4 % |
+| `pmd_kbest` | 148,394 | 43,898 | 80 | 8 | 61.4 % | 175,347 | 48,969 | 192 | 52 | 40.4 % |
+| `pmd_qrd` | 51,300 | 28,075 | 47 | 28 | 21.2 % | 169,298 | 69,818 | 111 | 104 | 39.0 % |
+| `pmd_rinv` | 10,749 | 2,167 | 33 | 0 | 4.5 % | 27,500 | 3,395 | 33 | 0 | 6.3 % |
+| `pmd_list_llr` | 7,165 | 3,932 | 6 | 0 | 3.0 % | 8,664 | 6,189 | 6 | 0 | 2.0 % |
+| `pmd_pack` | 7,141 | 816 | 16 | 10 | 3.0 % | 10,055 | 1,156 | 16 | 18 | 2.3 % |
+| `pmd_lmmse_llr` | 3,809 | 1,882 | 16 | 5 | 1.6 % | 4,524 | 1,883 | 16 | 9 | 1.0 % |
+| `pmd_mve` | 3,323 | 778 | 16 | 16 | 1.4 % | 7,376 | 1,548 | 32 | 10 | 1.7 % |
+| `pmd_ingest` | 3,204 | 687 | 17 | 0 | 1.3 % | 6,900 | 965 | 25 | 0 | 1.6 % |
+| `pmd_select` | 2,463 | 17 | 0 | 0 | 1.0 % | 9,407 | 17 | 0 | 0 | 2.2 % |
+| `pmd_regs` | 1,664 | 604 | 0 | 0 | 0.7 % | 1,749 | 604 | 0 | 0 | 0.4 % |
 | `pmd_job_queue` | 1,252 | 82 | 0 | 0 | 0.5 % | 1,252 | 82 | 0 | 0 | 0.3 % |
 | `pmd_re_issue` | 1,059 | 307 | 0 | 8 | 0.4 % | 1,441 | 565 | 0 | 16 | 0.3 % |
-| `pmd_dma` |  |  |  |  |  | 10,340 | 879 | 8 | 4 | 2.2 % |
-| Whole top | 242,030 | 83,245 | 231 | 75 | 100 % | 434,284 | 136,070 | 439 | 213 | 100 % |
+| `pmd_dma` |  |  |  |  |  | 10,340 | 879 | 8 | 4 | 2.4 % |
+| Whole top | 241,523 | 83,245 | 231 | 75 | 100 % | 433,853 | 136,070 | 439 | 213 | 100 % |
 
 `doc/design.rst` (Area by unit) explains the largest items and lists the area that no
 throughput figure needs.
@@ -197,16 +220,21 @@ throughput figure needs.
 
 The test suite passes with these items open. Each has its reason.
 
-1. Neither full top has finished `make synth`. The first handset run stopped in
-   elaboration because the core's job port had no modport, which a kept module boundary
-   needs, and that is fixed. The second run, `make synth SYNTH_TOP=pmd_top_hs` under a
-   14 GB memory limit, was still in ABC technology mapping after 1 hour 50 minutes and
-   was stopped. ABC maps the kept modules one at a time, and
-   by then it had mapped the 16 CORDIC lanes, 13 of the 16 K-best expanders and four small
-   units, so a full handset run takes several hours on this machine. Its resident memory
-   stayed at 5.8 GB. `make synth` of `pmd_top_cpe` was not started. The cells, area and
-   setup slack of the full tops are therefore unknown, and no setup path of a full top has
-   been seen or fixed.
+1. The CPE top fails setup by 701.8 ps at the slow corner before placement
+   (`make synth SYNTH_TOP=pmd_top_cpe ABC_AREA=1 CORNERS=WC`). The worst path starts at
+   the filter state of the R inversion, passes its input ready and the selector, and
+   reaches the QRD's output handshake, where the ready decides the read enable of the
+   row stores of all eight column steps and of the output registers. Most of the delay is
+   that enable net, unbuffered in the netlist (1,164 ps in one buffer), and the load on
+   the start flop (648 ps). In the handset, whose QRD is smaller, every path has at least
+   +420.7 ps. It has not been fixed: the fix is a registered stage at the QRD output, so
+   that the ready from the R inversion no longer reaches the read enable in the same
+   cycle, and a CPE synthesis to check it takes about 2.5 hours. Only the worst path of
+   each top is reported, so other failing CPE paths behind this one are not known. Both
+   full tops were mapped with the flow's ABC area script, because a handset run with the
+   default speed script was still in ABC after 1 hour 50 minutes, and both runs predate
+   this release's area cuts. The CPE run needs `CORNERS=WC`, because its timing step with
+   both corners ran out of memory under an 11 GB limit on virtual memory.
 2. Layout: only `pmd_select`, the register file with the job queue and one RAM wrapper on
    four macros have been laid out. `make pnr` of `pmd_lmmse_llr_tb` reached detailed
    routing and was killed when the machine ran out of memory while other builds ran. No
@@ -217,10 +245,11 @@ The test suite passes with these items open. Each has its reason.
    stay in flops because each is 4,096 bits or fewer (see the storage table in
    `doc/design.rst`). The macro models in `dv/macros` return the old word when a read
    meets a write of the same word, a case that the macros' Liberty views do not define.
-4. Area is far above the review's estimate. 61 % of the handset's bits in flops are in
-   the K-best levels (see the full-top results). Of the area that `doc/design.rst` lists
-   as having no throughput reason, the K-best items have been cut except the second row
-   store of each layer, and the items of the other units are open.
+4. Area is far above the review's estimate. The handset synthesizes to 327,285 um^2 and
+   the CPE to 524,879 um^2, and 61 % of the handset's bits in flops are in the K-best
+   levels (see the full-top results). Of the area that `doc/design.rst` lists as having
+   no throughput reason, the second row store of each K-best layer and the per-unit copies
+   of modulation and layer count are still open.
 5. `make synth` keeps the units as modules so that it can report each unit's cells and
    area, and constants do not cross a kept module boundary. The handset's ingest, packer
    and register file leave out their DMA logic by parameter, but the job queue keeps its
@@ -229,14 +258,13 @@ The test suite passes with these items open. Each has its reason.
    queue's checker, formal harness and unit test drive these inputs in the handset
    configuration too, so cutting them there needs the same parameter in all three.
 6. The checkers' cover points are reported by `make coverage` but not checked against a
-   target. 167 of 245 were hit in the last run, counted per checker instance and build, and
-   three cover statements were never hit by any build. Eight write bursts in flight on the
-   AXI master and a fault in both queues of the DMA fault merge are now reached by
-   `test_top_cpe[write_bursts_full]` and `test_top_cpe[fault_merge_both_sides]`, which
-   check the checkers' own counts, but `make coverage` has not been rerun since. The QRD
-   holding a group in every one of its 16 slots is not reached from the ports of either top,
-   because nothing behind the QRD held its output in any run made to reach it, so at most
-   its latency over its interval (11 groups in the CPE, 12 in the handset) was inside it.
+   target. 190 of 277 were hit, counted per checker instance and build. Eight write bursts
+   in flight on the AXI master and a fault in both queues of the DMA fault merge are
+   reached by `test_top_cpe[write_bursts_full]` and `test_top_cpe[fault_merge_both_sides]`,
+   which also check the checkers' own counts. The QRD holding a group in every one of its
+   16 slots is the one cover statement that no build reaches. Nothing behind the QRD held
+   its output in any run made to reach it, so at most its latency over its interval (11
+   groups in the CPE, 12 in the handset) was inside it.
 7. Six mutants are proved equivalent by eqy at reduced array sizes (NR 2 and NT_MAX 2 or
    4), not at the shipped sizes. Each proof file gives its sizes and why they are enough.
    M31 is waived, because its extra pipeline beat after reset is dropped by idle sorters
