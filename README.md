@@ -229,8 +229,10 @@ The test suite passes with these items open. Each has its reason.
    the start flop (648 ps). In the handset, whose QRD is smaller, every path has at least
    +420.7 ps. It has not been fixed: the fix is a registered stage at the QRD output, so
    that the ready from the R inversion no longer reaches the read enable in the same
-   cycle, and a CPE synthesis to check it takes about 2.5 hours. Only the worst path of
-   each top is reported, so other failing CPE paths behind this one are not known. Both
+   cycle, and a CPE synthesis to check it takes about 2.5 hours. 113 endpoints fail, with
+   a total negative slack of 44.5 ns, and the worst 40 of them, which were listed from the
+   same netlist, all start at that flop and end in the QRD's output registers or the read
+   enables of its row-store macros (-367.8 ps). Both
    full tops were mapped with the flow's ABC area script, because a handset run with the
    default speed script was still in ABC after 1 hour 50 minutes, and both runs predate
    this release's area cuts. The CPE run needs `CORNERS=WC`, because its timing step with
