@@ -523,6 +523,12 @@ Branches of ``rtl/``                             91.7 %       ``make coverage``
 Checker cover points hit, counted per build      190 of 277   ``make coverage``
 ================================================ ============ ============================
 
+Lines and branches are also counted per instance. Functions that run only at elaboration,
+such as the macro choice of the RAM wrappers and the parent limit of the K-best sorter,
+count as never-run lines, and the sorter engines of the first two levels, which have one
+and eight parents, leave part of each loop unrun. These account for most of the drop from
+94.4 % to 91.3 % of lines when the sorter engines were sized by level.
+
 A cover point is counted for each checker instance in each build that compiles it, so
 the total counts most cover statements several times. ``write_bursts_full`` and
 ``fault_merge_both_sides`` reach eight write bursts in flight on the AXI master and a
