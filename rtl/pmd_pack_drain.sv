@@ -65,7 +65,6 @@ module pmd_pack_drain
 
   typedef struct packed {
     logic [AXIS_W-1:0] data;
-    logic              last;
     logic              status;
   } beat_t;
 
@@ -282,7 +281,6 @@ module pmd_pack_drain
   // Queue data and status beats
   always_comb begin
     fifo_in.data   = status_emit ? AXIS_W'(status_word) : acc_bytes[AXIS_W-1:0];
-    fifo_in.last   = status_emit;
     fifo_in.status = status_emit;
   end
 
@@ -361,7 +359,8 @@ module pmd_pack_drain
   // count register only clears at the first clock edge of the reset.
   assign llr.tvalid = rst_n && fifo_count != '0;
   assign llr.tdata = head.data;
-  assign llr.tlast = head.last;
+  // The status beat closes its group
+  assign llr.tlast = head.status;
   assign llr.tuser = head_user;
 
   // Release the context after its status beat has left
