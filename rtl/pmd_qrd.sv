@@ -245,9 +245,12 @@ module pmd_qrd
     fault.group_index <= info[complete_slot].group_index;
   end
 
-  // Read the rows of the oldest complete group
+  // Read the rows of the oldest complete group into an empty output register. The read
+  // enable drives every row-store macro, so it is kept off out.ready, which passes
+  // combinationally through the selector from the R inversion. A group leaves at most
+  // every other cycle, far above one per initiation interval.
   assign output_fire = out.valid && out.ready;
-  assign output_read = complete_count != '0 && (!output_valid || output_fire);
+  assign output_read = complete_count != '0 && !output_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
