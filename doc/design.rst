@@ -234,6 +234,12 @@ K-best level        18 (K<=8),      18, 26          ``test_kbest.py``
 K-best RE to LLR    158 / 230       306 / 442       ``test_kbest.py``
 =================== =============== =============== ====================================
 
+The QRD reads the rows of its oldest finished group into the output register only while
+that register is empty, so a group leaves the QRD at most every other cycle, far faster
+than its interval. The read enable drives every row-store macro (104 in the CPE), and it
+is kept off ``out.ready`` because that ready passes combinationally from the R inversion
+through the selector.
+
 RE path rules
 -------------
 
