@@ -6,8 +6,7 @@ requirements and the plan, and a second review of the plan followed. The CPE DMA
 status relay between the core and the DMA changed the architecture, so they were reviewed
 the same way from the specification and the microarchitecture notes. Each finding below
 gives the failing case, its severity, the fix in the design and the test or run that
-covers it. A finding marked "not yet covered" has its fix in the specification, and its
-test waits for the unit that it needs.
+covers it.
 
 Architecture review
 -------------------
@@ -30,14 +29,14 @@ Architecture review
      - Every RE carries its group's context index, and every RE-path unit finds its
        parameters by that index. A context is freed only after its status beat has
        left.
-     - ``test_top_hs[kbest_mixed_backpressure]`` (detectors alternating at minimum group size under a long stall) and ``test_top_hs[long_backpressure]``; ``test_pack`` detectors_overtake_in_the_reorder_buffer
+     - ``test_top_hs[kbest_mixed_backpressure]`` (both detectors in one job at minimum group size under a long stall) and ``test_top_hs[long_backpressure]``; ``test_pack`` detectors_overtake_in_the_reorder_buffer
    * - DR2
      - Back-to-back jobs with falling K, modulation or layer count: a later RE gains
        cycles at sorted or bypassed levels and reaches a sorter engine still in use.
      - high
      - Fixed level latency within a speed class, one busy counter per engine at the RE
        issue, and a drain of the K-best path when K falls from above 8 to 8 or less.
-     - ``test_top_hs[kbest_k_sequence]`` (K 16, 8, 4, 1 with 64-QAM to QPSK and 4 to 1 layers); ``test_kbest`` back_to_back_class_changes; engine-busy assertion in ``pmd_kbest_checker``
+     - ``test_top_hs[kbest_k_sequence]`` (K 16, 8, 4, 1 with 64-QAM to QPSK and 4 to 1 layers); ``test_kbest`` back_to_back_class_changes; engine-busy assertion in ``pmd_kbest_sorter_checker``
    * - DR3
      - K-best scale including the gain while the packer applies it again, and a missing
        counter-hypothesis scaled by a gain below one.
@@ -50,7 +49,7 @@ Architecture review
      - medium
      - y carries 4 guard bits (handset) or 5 (CPE) above the full scale of H, and the
        overflows that remain are counted.
-     - ``test_top_hs[y_overflow]``; ``make accuracy`` at 64-QAM (handset measured)
+     - ``test_top_hs[y_overflow]``; ``make accuracy`` at 64-QAM in both builds
    * - DR5
      - A reorder buffer sized from the latency difference of the two detectors throttles
        a K-best-only job.
@@ -71,7 +70,7 @@ Architecture review
      - high
      - Status after the group's write responses, completion after the last one, and a
        fetch error halts the ring with its own interrupt cause.
-     - ``test_top_cpe[completion_after_last_response]`` (no record or interrupt while the last status block's response is held, and a late error on the last LLR burst completes BUS_ERROR), ``[descriptor_read_error]``, ``[write_errors]``, ``[halted_clear_meets_fetch_error]``; status block after its group's LLR responses checked on every write by the port monitor
+     - ``test_top_cpe[completion_after_last_response]`` (no record or interrupt while the last status block's response is held, and a late error on the last LLR burst completes BUS_ERROR), ``[descriptor_read_error]``, ``[write_errors]``, ``[halted_clear_meets_fetch_error]``; the port monitor checks every status block against the responses of its group's LLR bursts issued by then
    * - DR8
      - A soft reset in mid-packet drops a stream handshake and leaves bursts unfinished.
      - high
@@ -98,7 +97,7 @@ Architecture review
      - medium
      - One micro-rotation per stage, rotations ordered as a tree, and a QRD stage that
        holds several groups.
-     - ``test_qrd`` back_to_back_interval (40 and 144 cycles against 48 and 192); ``make synth SYNTH_TOP=pmd_qrd_tb``
+     - ``test_qrd`` back_to_back_interval (40 and 144 cycles against 48 and 192); ``make synth SYNTH_TOP=pmd_qrd_tb SYNTH_MEMORY_MAX_BITS=8192``
 
 Second review
 -------------
@@ -169,9 +168,11 @@ CPE DMA review
      - Ingest flushes both streams after a CPE abort until the DMA has completed every
        packet it began and received every read it issued. The aborted job's input ends
        with the flush, so its record, slot and job ID follow the DMA's last read.
-     - ``test_top_cpe[abort_flush_channel_packet]``, ``[abort_flush_re_packet]``,
-       ``[abort_flush_between_groups]`` (each with the ID reused and with another ID);
-       ``test_ingest`` abort_flush
+     - ``test_ingest`` abort_flush. ``test_top_cpe[abort_flush_channel_packet]``,
+       ``[abort_flush_re_packet]`` and ``[abort_flush_between_groups]`` abort with read
+       data held (each with the ID reused and with another ID), but ingest had taken
+       every begun header by then, so they do not reach the failing case (see Known
+       issues in the README)
    * - CR2
      - CPE, 4-RB LMMSE group whose only overflowing received sample is in RE 47. The RE
        issue raises INPUT_SAT at least 2,192 cycles after the sample was accepted (2,568
@@ -200,14 +201,16 @@ CPE DMA review
        arithmetic fetch once or about 225 times.
      - medium
      - A write of RING_BASE_LO, RING_BASE_HI or RING_SIZE sets RING_HEAD to zero.
-     - ``test_top_cpe[ring_move]``; ``test_regs``
+     - ``test_top_cpe[ring_move]``; ``test_regs`` ring_head_clear; ``test_dma_read``
+       ring_head_clear
    * - CR6
      - The write engine would hang if a group closed on its status beat's handshake,
        because the job's last status beat is taken only after its status block is in
        memory.
      - medium
-     - A group closes when its status beat is offered (microarchitecture notes).
-     - ``test_dma_write`` llr_layout; ``test_top_cpe[random_*]`` (last groups whose word
+     - A group closes when its status beat is offered (Microarchitecture, CPE DMA write
+       engine).
+     - ``test_dma_write`` held_responses and llr_layout; ``test_top_cpe[random_*]`` (last groups whose word
        count is not a multiple of 16)
    * - CR7
      - Back-to-back one-group jobs of 8 layers, 64-QAM and 2 RBs run below one RE every 8
@@ -232,7 +235,7 @@ CPE DMA review
      - The ring halts at the failed read's last beat, and RING_CTRL.BUSY stays set until
        HALTED shows.
      - ``test_top_cpe[descriptor_read_error]``, ``[halted_clear_meets_fetch_error]``;
-       ``test_dma_read``
+       ``test_dma_read`` ring_read_error; ``a_busy_ends`` in ``pmd_dma_ring_checker``
    * - CR10
      - A read error on data drained after an abort may or may not raise BUS_ERROR.
      - low
