@@ -78,6 +78,8 @@ Test                    Stimulus and checks
                         4 KB splits, held responses, SLVERR on LLR bursts and status blocks,
                         aborted groups, throttled channels, reset in mid-burst, an access in
                         the first cycle after reset, sustained rate
+``test_clock_gate``     Random enables changed in either clock phase, gated edges only on
+                        clock edges, an enable raised or dropped while the clock is high
 ``test_ram``            Random reads and writes of both wrappers against a dictionary, read
                         during write, for flop shapes and macro shapes tiled in depth and
                         width, with the tile grid checked against an independent choice of
@@ -99,19 +101,22 @@ LLR against the clip, and checks completion records, fault capture and counters.
 ======================================== ==========================================================
 Case                                     Purpose
 ======================================== ==========================================================
+``register_map``                         ID, BUILD, byte strobes, unmapped and CPE-only addresses,
+                                         command strobes, abort of an unknown job, the completion
+                                         interrupt, and counter and statistics clears
 ``random_qpsk``, ``random_16qam``,       Random jobs, layers, group sizes, detectors, labels,
 ``random_64qam``                         thresholds, gain and clip on Kronecker channels, with
                                          random valid and ready
 ``singular_channel``, ``sigma_zero``,    Corner cases of the fault table
 ``zero_energy_layer``,
 ``saturated_inputs``, ``y_overflow``
-``malformed_resync``, ``stray_packet``,  Packet matching and placeholders (DR6, second review 1
-``surplus_packet``,                      and 2)
+``malformed_resync``, ``stray_packet``,  Packet matching and placeholders (DR6, SR1, SR2)
+``surplus_packet``,
 ``last_job_without_groups``,
 ``placeholders_then_submit``,
 ``duplicate_job_id``,
 ``queued_job_rejected``
-``queued_job_aborted``,                  Abort (DR9, second review 5)
+``queued_job_aborted``,                  Abort (DR9, SR5)
 ``abort_running``,
 ``abort_started_idle``,
 ``abort_all_then_clean``
@@ -127,9 +132,11 @@ Case                                     Purpose
 ``throughput_qpsk``,
 ``throughput_kbest8``,
 ``throughput_kbest16``
+``throughput_kbest16_then_lmmse``        Cycles per RE of a 40-group LMMSE job submitted straight
+                                         after a 16-group K=16 job, against 4 (DR5)
 ``long_backpressure``                    Output held off while many groups are in the block (DR1)
 ``kbest_forced``, ``kbest_k_sequence``,  K-best at every K class, falling K, modulation and
-``kbest_mixed_backpressure``             layers back to back (DR2), detectors alternating under
+``kbest_mixed_backpressure``             layers back to back (DR2), both detectors in one job under
                                          backpressure (DR1)
 ``abort_status_held``                    Abort while an OK status beat of the job, not its last,
                                          is offered and held by ``llr_tready`` low
@@ -168,8 +175,8 @@ other line may have been written. A port monitor checks every cycle that request
 write beats stay offered until taken, that ``wvalid`` stays high inside a burst, that no
 burst is longer than 16 beats or crosses 4 KB, that at most 8 group read bursts, 8 write
 bursts and one descriptor read are in flight, that group reads fall inside the buffers
-of submitted jobs, that a status block is issued only after the write responses of its
-group's LLR bursts, and that ``rready`` and ``bready`` are high out of reset.
+of submitted jobs, that a status block is issued only after the write responses of the
+LLR bursts of its group issued by then, and that ``rready`` and ``bready`` are high out of reset.
 
 =================================== ===============================================================
 Case                                Purpose
@@ -411,7 +418,9 @@ Task                        Result      Time
 Mutants
 -------
 
-The mutant table ``dv/mutants/mutants.tsv`` holds 30 one-line faults in the unit RTL. A
+The mutant table ``dv/mutants/mutants.tsv`` holds 36 one-line faults in the unit RTL, 30
+in the core units and six in the DMA units, which run against ``test_dma_read`` and
+``test_dma_write``. A
 row gives the file and line, the kind (control or data), the old and the new text, and
 the unit test file that must catch the fault. ``dv/mutants/draw.py`` draws the lines with
 ``shuf`` and a fixed random source, half of them from control logic, and takes each fault
@@ -474,9 +483,7 @@ M34     ``pmd_qrd_step``  ``<<<`` in place of ``<<`` on an unsigned     NR 2, NT
                           operand
 ======= ================= ============================================= ======================
 
-The table holds 36 rows: the 30 rows of the core units and six rows drawn from the DMA
-units, which run against ``test_dma_read`` and ``test_dma_write``. ``make mutants`` with
-the default six workers ran the 36 rows in 11 minutes on the shared 8-core machine, with
+``make mutants`` with the default six workers ran the 36 rows in 11 minutes on the shared 8-core machine, with
 M40 failing to build, and M42, drawn in its place, was then run alone and killed. The six
 proof rows take 2 to 7 minutes each, proof and control included.
 
@@ -492,19 +499,20 @@ table because its line is gone (the RE issue no longer raises faults) and M41 re
 it. Of the DMA rows M35 to M40, M40 did not build (a Verilator width warning) and M42
 replaced it. M23 left the table when the K-best sorter loops were bounded by the parents
 of their level, which removed its line. M43 was drawn from the same file in its place, run
-alone and killed by ``test_kbest``.
+alone and killed by ``test_kbest``. A draw of one row takes a data line, so M41 made the
+core rows 14 control and 16 data faults.
 
 Adding rows
 ~~~~~~~~~~~
 
 To draw rows for a unit that has none, name its files and its test, for example::
 
-    dv/mutants/draw.py --count 6 --files rtl/pmd_dma*.sv --test dv/tests/unit/test_dma.py
+    dv/mutants/draw.py --count 2 --files rtl/pmd_clock_gate.sv --test dv/tests/unit/test_clock_gate.py
 
 The new rows take the next free IDs after both tables, half of them control lines, and
 no line of a kept or removed row is drawn again. The existing rows are not touched.
 Commit the table before you run the new rows with ``make mutants MUTANTS_ARGS="--only
-M35 M36"``, then add a killing test, a proof or a waiver for each survivor.
+M44 M45"``, then add a killing test, a proof or a waiver for each survivor.
 
 Coverage
 --------
