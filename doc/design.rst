@@ -218,7 +218,8 @@ normalizer is idle, leaving any later packets of the job to the stray rules.
 Latencies and intervals
 -----------------------
 
-Cycle counts below were measured by the unit tests named in the last column.
+Cycle counts below were measured by ``make test``, in the unit tests named in the last
+column.
 
 =================== =============== =============== ====================================
 Unit                Handset         CPE             Test

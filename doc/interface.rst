@@ -10,7 +10,7 @@ every layer of every RE, followed by one group status word. When the last group 
 has left, one completion record is pushed into the completion FIFO.
 
 Every number that a testbench needs is in this document or in the arithmetic
-specification (``algorithm.rst``). Where the two overlap, this document rules on what is
+specification. Where the two overlap, this document rules on what is
 seen at the ports and the arithmetic specification rules on values.
 
 Builds

@@ -53,8 +53,8 @@ ASAP7 and ships in two builds that share one core.
   wrappers, with simulation models of the macros in `dv/macros`.
 - Register header for software in `sw/pmd_regs.h`.
 
-The arithmetic is bit-true to `doc/algorithm.rst`, and the RTL's LLRs equal the NumPy
-fixed-point model's in `dv/model` in both builds.
+The arithmetic is bit-true to the arithmetic specification, and the RTL's LLRs equal
+the NumPy fixed-point model's in `dv/model` in both builds.
 
 ## Documents
 
@@ -244,14 +244,15 @@ The test suite passes with these items open. Each has its reason.
    a routed netlist has not been run.
 3. Arrays above 4,096 bits are on the ASAP7 fakeram and fakeregfile macros, but the
    packer's group fields, the RE issue's context copy and the narrower K-best row stores
-   stay in flops because each is 4,096 bits or fewer (see the storage table in
-   `doc/design.rst`). The macro models in `dv/macros` return the old word when a read
-   meets a write of the same word, a case that the macros' Liberty views do not define.
+   stay in flops because each is 4,096 bits or fewer (see Storage in the
+   microarchitecture document). The macro models in `dv/macros` return the old word when
+   a read meets a write of the same word, a case that the macros' Liberty views do not
+   define.
 4. Area is far above the review's estimate. The handset synthesizes to 327,285 um^2 and
    the CPE to 524,879 um^2, and 61 % of the handset's bits in flops are in the K-best
-   levels (see the full-top results). Of the area that `doc/design.rst` lists as having
-   no throughput reason, the second row store of each K-best layer and the per-unit copies
-   of modulation and layer count are still open.
+   levels (see the full-top results). Of the area that the microarchitecture document
+   lists as having no throughput reason, the second row store of each K-best layer and
+   the per-unit copies of modulation and layer count are still open.
 5. `make synth` keeps the units as modules so that it can report each unit's cells and
    area, and constants do not cross a kept module boundary. The handset's ingest, packer
    and register file leave out their DMA logic by parameter, but the job queue keeps its
@@ -276,8 +277,8 @@ The test suite passes with these items open. Each has its reason.
    `test_llr_scale` for the 4x4 model at one SNR per configuration on uncorrelated
    channels only.
 9. The K-best sorter engine of an RE is implied by the RE issue's intervals and not
-   carried in the tag. Only the engine-busy assertion in the K-best checker would see a
-   mismatch.
+   carried in the tag. Only the engine-busy assertion in the sorter checker
+   (`pmd_kbest_sorter_checker`) would see a mismatch.
 10. With random initial state the bound checkers can fire at time zero, before reset. The
     top-level testbenches hold reset from time zero.
 11. An aborted group still passes through the QRD and R inversion before its context is
