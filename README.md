@@ -108,7 +108,7 @@ Each figure names the command that measured it. Targets are the requirements'.
 | CPE RE rate, K-best K=8, same job | 8 cycles per RE | 7.994 | `make test` (`test_top_cpe[throughput_kbest8]`) |
 | CPE RE rate, K-best K=16, same job | 16 cycles per RE | 15.983 | `make test` (`test_top_cpe[throughput_kbest16]`) |
 | LLRs and status of both tops against the fixed-point model | equal | equal in every top-level case | `make test` (`test_top_hs`, `test_top_cpe`) |
-| LLR scale of the fixed-point model against float max-log, 4x4, every modulation, both detectors | slope 1 | 0.999 to 1.003 | `make test` (`test_llr_scale`) |
+| LLR scale of the fixed-point model against float max-log, 4x4, every modulation, both detectors | none set; the test asks for slope 1 within 0.05 | 0.999 to 1.003 | `make test` (`test_llr_scale`) |
 | BER gap to float64 max-log at 1e-3, 4x4, 3 modulations, 2 detectors, 3 channels | 0.3 dB | -0.07 to +0.07 dB | `make accuracy ACCURACY_ARGS="--build hs"` |
 | The same for the 8x8 model | 0.3 dB | -0.05 to +0.19 dB | `make accuracy ACCURACY_ARGS="--build cpe --no-ml"` |
 | Fault capture after the faulty input, handset, worst case measured | 2,000 cycles | 571 | `make test` (`test_top_hs[fault_capture_latency]`) |
@@ -282,7 +282,8 @@ The test suite passes with these items open. Each has its reason.
 10. With random initial state the bound checkers can fire at time zero, before reset. The
     top-level testbenches hold reset from time zero.
 11. An aborted group still passes through the QRD and R inversion before its context is
-    released, about 460 cycles in the handset.
+    released, about 540 cycles in the handset (QRD latency 462 cycles and R inversion
+    75 to 78).
 12. The CPE DMA does not read ahead across jobs, so a job runs below one RE every 8 cycles
     unless it has enough groups to hide one read latency and the write of its last status
     block (interface specification, Abort in the CPE). Back-to-back one-group jobs of 8
@@ -295,7 +296,13 @@ The test suite passes with these items open. Each has its reason.
     `abort_held_*` cases abort while the block itself holds ingest: inside an RE packet with
     the next channel packet begun and not matched, inside an RE packet whose later reads
     were never issued, and with every context held.
-14. The DMA's AXI rules (valid held until ready, burst limits, the 4 KB rule) are checked
+14. The CPE port monitor compares each status block with the write responses of the
+    LLR bursts of its group that were issued by then, so a status block written before
+    its group's last LLR burst is issued would pass it. Only
+    `test_top_cpe[completion_after_last_response]` checks that order directly. No test
+    has a ring descriptor whose duplicate job ID leaves the queue between the descriptor's
+    fetch and its entry into a slot, the case of design review finding CR8.
+15. The DMA's AXI rules (valid held until ready, burst limits, the 4 KB rule) are checked
     in simulation by `pmd_axi_checker` and the CPE port monitor, and not proved. The DMA
     proofs start in reset and stay out of it, so a reset in mid-traffic is covered by
     simulation only.
