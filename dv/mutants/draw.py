@@ -161,8 +161,13 @@ def main():
         description="Add drawn rows to the mutant table. Rows already in the table or "
         "removed from it are never redrawn or changed.",
         epilog="To add the DMA's rows: dv/mutants/draw.py --count 6 --files rtl/pmd_dma*.sv "
-        "--test dv/tests/unit/test_dma.py")
-    parser.add_argument("--count", type=int, required=True, help="rows to add, half control")
+        "--test dv/tests/unit/test_dma.py. To replace a removed control row: "
+        "dv/mutants/draw.py --count 1 --kind control")
+    parser.add_argument("--count", type=int, required=True,
+                        help="rows to add, half control unless --kind is given")
+    parser.add_argument("--kind", choices=("control", "data"),
+                        help="draw every new row from this kind, as for the replacement of a "
+                        "removed row of that kind")
     parser.add_argument("--seed", default="pocono-mimo-mutants")
     parser.add_argument("--files", nargs="+", default=sorted(UNIT_TESTS),
                         help="RTL files to draw from, as paths, globs or names in rtl/ "
@@ -199,11 +204,17 @@ def main():
                 pools[kind].append(f"{name}\t{number}")
     print(f"draw: {len(pools['control'])} control and {len(pools['data'])} data lines to draw from")
 
-    # Draw half of the new rows from each pool
+    # Draw half of the new rows from each pool, or all of them from one
+    if args.kind:
+        wanted = {kind: args.count if kind == args.kind else 0 for kind in pools}
+    else:
+        wanted = {"control": args.count // 2, "data": args.count - args.count // 2}
     rows = [[row[column] for column in COLUMNS] for row in existing]
     next_id = 1 + max((int(row["id"][1:]) for row in existing + removed), default=0)
     for kind in ("control", "data"):
-        want = args.count // 2 if kind == "control" else args.count - args.count // 2
+        want = wanted[kind]
+        if want == 0:
+            continue
         drawn = shuffled(pools[kind], args.seed + kind)[:want]
         if len(drawn) < want:
             print(f"draw: FAIL, only {len(drawn)} {kind} lines left for {want} rows")
