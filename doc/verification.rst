@@ -418,16 +418,16 @@ Task                        Result      Time
 Mutants
 -------
 
-The mutant table ``dv/mutants/mutants.tsv`` holds 36 one-line faults in the unit RTL, 30
-in the core units and six in the DMA units, which run against ``test_dma_read`` and
-``test_dma_write``. A
-row gives the file and line, the kind (control or data), the old and the new text, and
-the unit test file that must catch the fault. ``dv/mutants/draw.py`` draws the lines with
-``shuf`` and a fixed random source, half of them from control logic, and takes each fault
-from a fixed operator list. Rows are drawn once and are never redrawn or edited, and the
-table is committed before a new row runs. A row leaves the table only if its mutant does
-not build or its line is gone. It then moves to ``dv/mutants/removed.tsv`` with the
-reason, and a later draw adds its replacement.
+The mutant table ``dv/mutants/mutants.tsv`` holds 38 one-line faults in the unit RTL, 32
+in the core units (16 control and 16 data) and six in the DMA units, which run against
+``test_dma_read`` and ``test_dma_write``. A row gives the file and line, the kind (control
+or data), the old and the new text, and the unit test file that must catch the fault.
+``dv/mutants/draw.py`` draws the lines with ``shuf`` and a fixed random source, half of
+them from control logic unless ``--kind`` names one kind, and takes each fault from a
+fixed operator list. Rows are drawn once and are never redrawn or edited, and the table is
+committed before a new row runs. A row leaves the table only if its mutant does not build
+or its line is gone. It then moves to ``dv/mutants/removed.tsv`` with the reason, and a
+later draw adds a replacement of the same kind.
 
 ``make mutants`` applies each mutant to a copy of the tree, on the line with the row's
 old text that lies nearest its drawn line number, and runs the row's test file on that
@@ -460,7 +460,7 @@ Results
 ======= =========================== ==================================================
 Outcome Mutants                     Means
 ======= =========================== ==================================================
-Killed  29 rows                     The first failing test is shown as the run goes
+Killed  31 rows                     The first failing test is shown as the run goes
 Proved  M01, M07, M14, M20, M28,    eqy proof passes and its control fails
         M34
 Waived  M31                         Handset tests pass, reason in ``waivers.tsv``
@@ -499,8 +499,17 @@ table because its line is gone (the RE issue no longer raises faults) and M41 re
 it. Of the DMA rows M35 to M40, M40 did not build (a Verilator width warning) and M42
 replaced it. M23 left the table when the K-best sorter loops were bounded by the parents
 of their level, which removed its line. M43 was drawn from the same file in its place, run
-alone and killed by ``test_kbest``. A draw of one row takes a data line, so M41 made the
-core rows 14 control and 16 data faults.
+alone and killed by ``test_kbest``.
+
+Before the draw had ``--kind``, a draw of one row always took a data line, so M41 left the
+core rows at 14 control and 16 data faults. M44 and M45 were then drawn over the core
+units with ``dv/mutants/draw.py --count 2 --kind control``, which brought the core rows to
+16 control and 16 data. M44 keeps ``qrd.valid`` of ``pmd_normalize`` high after the QRD
+takes a group, and M45 inverts the job ID compare by which ``pmd_ingest`` finds an RE
+packet of a queued job. Both were run alone with ``make mutants MUTANTS_ARGS="--jobs 1
+--only M44 M45"`` and killed by ``test_ingest[handset-random_jobs]`` (32 s and 39 s), M44
+by the context assertion of the RE issue checker and M45 by the cycle watchdog. The other
+36 rows were not run again with them.
 
 Adding rows
 ~~~~~~~~~~~
@@ -510,9 +519,13 @@ To draw rows for a unit that has none, name its files and its test, for example:
     dv/mutants/draw.py --count 2 --files rtl/pmd_clock_gate.sv --test dv/tests/unit/test_clock_gate.py
 
 The new rows take the next free IDs after both tables, half of them control lines, and
-no line of a kept or removed row is drawn again. The existing rows are not touched.
+no line of a kept or removed row is drawn again. The existing rows are not touched. When a
+row moves to ``removed.tsv``, draw its replacement from the same kind, for example::
+
+    dv/mutants/draw.py --count 1 --kind control
+
 Commit the table before you run the new rows with ``make mutants MUTANTS_ARGS="--only
-M44 M45"``, then add a killing test, a proof or a waiver for each survivor.
+M46 M47"``, then add a killing test, a proof or a waiver for each survivor.
 
 Coverage
 --------

@@ -119,7 +119,7 @@ Each figure names the command that measured it. Targets are the requirements'.
 | Job queue neither loses nor duplicates a completion | proof | proved (k-induction) | `make formal` |
 | DMA write engine retires every group once and in order, read engine routes every beat to its stream | proof | proved (k-induction) | `make formal` |
 | Line and branch coverage of `rtl/` | 90 % | 91.3 % lines, 91.7 % branches | `make coverage` |
-| Mutants killed or proved equivalent, 36 rows (30 core, 6 DMA) | at most 2 waived | 29 killed, 6 proved, 1 waived | `make mutants` |
+| Mutants killed or proved equivalent, 38 rows (32 core, 6 DMA) | at most 2 waived | 31 killed, 6 proved, 1 waived | `make mutants` |
 
 Synthesis of single units through their test wrappers, before placement, at the slow
 corner on data pins. The first five rows were measured before the arrays moved to macros
