@@ -161,7 +161,7 @@ def main():
         description="Add drawn rows to the mutant table. Rows already in the table or "
         "removed from it are never redrawn or changed.",
         epilog="To add the DMA's rows: dv/mutants/draw.py --count 6 --files rtl/pmd_dma*.sv "
-        "--test dv/tests/unit/test_dma.py. To replace a removed control row: "
+        "--test dv/tests/unit/test_dma_read.py. To replace a removed control row: "
         "dv/mutants/draw.py --count 1 --kind control")
     parser.add_argument("--count", type=int, required=True,
                         help="rows to add, half control unless --kind is given")
