@@ -72,7 +72,10 @@ def label_words(rng, axis_label, bit_map):
 
 
 def synthetic_group(rng, nt_max, modulation, layers, k, kind="random", zero_layer=None):
-    """Tree matrix, PED shift and LLR scale drawn directly, at word limits or all zero."""
+    """Tree matrix, PED shift and LLR scale drawn directly, at word limits or all zero.
+
+    The matrix is upper triangular with a real, non-negative diagonal, as the QRD gives it.
+    """
     size = (layers, layers)
     if kind == "zero":
         r_re = np.zeros(size, dtype=np.int64)
@@ -82,13 +85,16 @@ def synthetic_group(rng, nt_max, modulation, layers, k, kind="random", zero_laye
         r_im = np.array([[rng.choice([-32768, 32767, 0, 1]) for _ in range(layers)] for _ in range(layers)])
         for j in range(layers):
             r_re[j][j] = rng.choice([0, 1, 32767, rng.randrange(1 << 15)])
+            r_im[j][j] = 0
     else:
         magnitude = 1 << rng.randint(4, 15)
         r_re = np.array([[rng.randrange(-magnitude, magnitude) for _ in range(layers)] for _ in range(layers)])
         r_im = np.array([[rng.randrange(-magnitude, magnitude) for _ in range(layers)] for _ in range(layers)])
         for j in range(layers):
             r_re[j][j] = rng.randrange(magnitude)
-            r_im[j][j] = rng.choice([0, 0, 0, rng.randrange(-magnitude, magnitude)])
+            r_im[j][j] = 0
+    r_re = np.triu(r_re)
+    r_im = np.triu(r_im)
     gray = rng.random() < 0.5
     axis_label, bit_map = random_labels(rng, modulation, gray)
     perm = rng.sample(range(layers), layers) + list(range(layers, nt_max))
