@@ -415,20 +415,25 @@ The mutant table ``dv/mutants/mutants.tsv`` holds 30 one-line faults in the unit
 row gives the file and line, the kind (control or data), the old and the new text, and
 the unit test file that must catch the fault. ``dv/mutants/draw.py`` draws the lines with
 ``shuf`` and a fixed random source, half of them from control logic, and takes each fault
-from a fixed operator list. Rows are drawn once and are never redrawn or edited, and the
-table is committed before a new row runs. A row leaves the table only if its mutant does
-not build or its line is gone. It then moves to ``dv/mutants/removed.tsv`` with the
-reason, and a later draw adds its replacement.
+from a fixed operator list. Rows are drawn once and are never redrawn, and the table is
+committed before a new row runs. When an RTL change moves a row's line, the change also
+updates the row's line number. The old and new text stay as drawn. A row leaves the table
+only if its mutant does not build or its line is gone. It then moves to
+``dv/mutants/removed.tsv`` with the reason, and a later draw adds its replacement.
 
-``make mutants`` applies each mutant to a copy of the tree, on the line with the row's
-old text that lies nearest its drawn line number, and runs the row's test file on that
-copy. The handset tests run first and stop at the first failure. A survivor that has
-neither a proof nor a waiver then runs the CPE tests and the checker probes of the file.
-One of these kills the mutant:
+``make mutants`` applies each mutant to a copy of the tree, on the row's stated line, and
+runs the row's test file on that copy. The handset tests run first and stop at the first
+failure. A survivor that has neither a proof nor a waiver then runs the CPE tests and the
+checker probes of the file. One of these kills the mutant:
 
 - a failing cocotb test, including its cycle watchdog;
 - a bound assertion;
 - a checker probe that no longer fires.
+
+A row whose old text is not on its stated line fails as misplaced and runs no test. The
+runner does not search for the text elsewhere, because an identical line nearby may not be
+the one that was drawn. ``dv/mutants/run.py --check`` checks the line of every row and of
+every control and runs nothing. Run it after an RTL change that moves code.
 
 Mutants run side by side, one per CPU and at most six (``MUTANTS_ARGS="--jobs 4"`` sets
 fewer). A mutant that does not build, a test run past 900 s and a proof past 600 s each
@@ -439,8 +444,9 @@ equivalent. The script names the reduced parameters it runs at and the reason th
 enough. Every partition is proved by the sby strategy with ``abc pdr``. The sat strategy
 is not used, because it passed a non-equivalent control. The same script also runs
 against the row's control in ``controls.tsv``, another edit of the unit that does change
-its outputs, and it must end there in a counterexample. A proof that cannot fail on the
-control proves nothing, so the mutant then counts as unproved.
+its outputs on the control's own stated line, and it must end there in a counterexample.
+A proof that cannot fail on the control proves nothing, so the mutant then counts as
+unproved.
 
 ``make mutants`` passes when every row is killed, proved or waived. At most two rows may
 be waived, each with its reason in ``dv/mutants/waivers.tsv``.

@@ -136,11 +136,11 @@ def read_table(path):
 
 
 def locate(lines, row):
-    """Index of a row's line in the current text, the match nearest its drawn line number"""
-    matches = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
-    if not matches:
-        return None
-    return min(matches, key=lambda index: abs(index + 1 - int(row["line"])))
+    """Index of a row's line, or None when its old text is not on that line"""
+    index = int(row["line"]) - 1
+    if 0 <= index < len(lines) and lines[index].strip() == row["old"]:
+        return index
+    return None
 
 
 def unit_files(patterns):
@@ -176,13 +176,7 @@ def main():
         print(f"draw: {len(existing)} rows in {TABLE.relative_to(ROOT)} are kept as they are")
 
     # Leave out every line that a kept or removed row sits on
-    taken = set()
-    for row in existing + removed:
-        path = ROOT / row["file"]
-        index = locate(path.read_text().splitlines(), row) if path.exists() else None
-        taken.add((row["file"], int(row["line"])))
-        if index is not None:
-            taken.add((row["file"], index + 1))
+    taken = {(row["file"], int(row["line"])) for row in existing + removed}
 
     # Pool the candidate lines by kind
     pools = {"control": [], "data": []}

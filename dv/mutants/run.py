@@ -40,7 +40,7 @@ def say(text):
 
 
 def apply(tree, row, old, new):
-    """Replace the row's line in a copy; None when the line is gone"""
+    """Replace the row's line in a copy; None when the old text is not on it"""
     path = tree / row["file"]
     lines = path.read_text().splitlines(keepends=True)
     index = locate(lines, dict(row, old=old))
@@ -183,9 +183,9 @@ def prove_with_control(row, tree, controls):
     if row["id"] not in controls:
         return "unproved", f"no control in {CONTROLS.relative_to(ROOT)}"
     control = copy_tree(f"{row['id']}-control")
-    old, new = controls[row["id"]]
-    if apply(control, row, old, new) is None:
-        return "unproved", "the control's line is gone"
+    line, old, new = controls[row["id"]]
+    if apply(control, dict(row, line=line), old, new) is None:
+        return "unproved", f"the control's old text is not on line {line}"
     with concurrent.futures.ThreadPoolExecutor(max_workers=2) as pool:
         mutant_run = pool.submit(prove, row, tree, row["id"])
         control_run = pool.submit(prove, row, control, f"{row['id']}-control")
@@ -212,7 +212,7 @@ def run_row(row, plans, controls, waived):
 def judge_row(row, plans, controls, waived):
     tree = copy_tree(row["id"])
     if apply(tree, row, row["old"], row["new"]) is None:
-        return "gone", "line not found"
+        return "misplaced", f"old text is not on line {row['line']}"
     first, rest = plans[row["test"]]
     has_proof = (PROOFS / f"{row['id']}.eqy").exists()
 
@@ -235,7 +235,21 @@ def read_waivers():
 
 
 def read_controls():
-    return {row["id"]: (row["old"], row["new"]) for row in read_table(CONTROLS)}
+    return {row["id"]: (row["line"], row["old"], row["new"]) for row in read_table(CONTROLS)}
+
+
+def misplaced_rows(rows, controls):
+    """Rows and controls whose old text is not on their stated line"""
+    found = []
+    for row in rows:
+        lines = (ROOT / row["file"]).read_text().splitlines() if (ROOT / row["file"]).exists() else []
+        if locate(lines, row) is None:
+            found.append(f"{row['id']} {row['file']}:{row['line']}")
+        if row["id"] in controls:
+            line, old, _ = controls[row["id"]]
+            if locate(lines, dict(row, line=line, old=old)) is None:
+                found.append(f"{row['id']} control {row['file']}:{line}")
+    return found
 
 
 def main():
@@ -243,6 +257,9 @@ def main():
     parser.add_argument("--jobs", type=int, default=min(MAX_JOBS, os.cpu_count() or 1),
                         help=f"mutants run side by side (default: the CPU count, at most {MAX_JOBS})")
     parser.add_argument("--only", nargs="+", help="mutant IDs to run")
+    parser.add_argument("--check", action="store_true",
+                        help="check that each row's and control's old text is on its stated line, "
+                        "and run nothing")
     args = parser.parse_args()
 
     if not TABLE.exists():
@@ -262,6 +279,16 @@ def main():
             return 1
         rows = [row for row in rows if row["id"] in args.only]
     controls = read_controls()
+
+    # Check the stated lines only
+    if args.check:
+        misplaced = misplaced_rows(rows, controls)
+        for entry in misplaced:
+            say(f"mutants: FAIL, old text not on its line: {entry}")
+        if misplaced:
+            return 1
+        say(f"mutants: PASS, the old text of {len(rows)} rows and their controls is on its line")
+        return 0
 
     # Collect each test file once, on the unchanged tree
     plans = {}
