@@ -444,20 +444,6 @@ class PortMonitor:
 # Ingest probe
 
 
-def find_instance(root, name, depth=4):
-    """The first instance called name below root, searched level by level."""
-    level = [root]
-    for _ in range(depth):
-        below = []
-        for handle in level:
-            found = getattr(handle, name, None)
-            if found is not None:
-                return found
-            below += [child for child in handle if hasattr(child, "_sub_handles")]
-        level = below
-    raise AttributeError(f"no instance {name} within {depth} levels")
-
-
 class IngestProbe:
     """Packets taken by ingest on both streams from the DMA, read from its bound checker.
 
@@ -471,7 +457,9 @@ class IngestProbe:
 
     def __init__(self, dut):
         self.dut = dut
-        self.checker = find_instance(dut.u_top, "u_ingest_checker")
+        # Name the checker by its full path. A search of the hierarchy iterates array
+        # handles, and GPI logs an Invalid Index error for every array it walks past.
+        self.checker = dut.u_top.u_core.u_ingest.u_ingest_checker
         self.packets = {"ch": [], "re": []}
         self.stalls = {"ch": [], "re": []}
         self.last_taken = {"ch": 0, "re": 0}

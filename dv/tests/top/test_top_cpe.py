@@ -17,7 +17,6 @@ from pmd_cpe_env import (
     CpeEnv,
     IngestProbe,
     draw_groups,
-    find_instance,
 )
 from pmd_env import (
     cycle_now,
@@ -1017,7 +1016,7 @@ async def write_bursts_full(dut):
     # Hold every write response while 8-layer 64-QAM groups leave, so that their LLR
     # bursts pile up to the limit
     env = await start(dut)
-    checker = find_instance(dut.u_top, "u_axi_checker")
+    checker = dut.u_top.u_dma.u_axi_checker
 
     async def body():
         env.slave.hold_writes(True)
@@ -1104,7 +1103,7 @@ async def fault_merge_both_sides(dut):
     # the next cycle the RING_FETCH and a second write fault arrive. The write answers
     # are moved until both queues hold a fault in one cycle.
     env = await start(dut)
-    merge = find_instance(dut.u_top, "u_dma_fault_merge_checker")
+    merge = dut.u_top.u_dma.u_read_side.u_fault_merge.u_dma_fault_merge_checker
     both = []
 
     async def watch():
