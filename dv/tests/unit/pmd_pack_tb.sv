@@ -67,25 +67,36 @@ module pmd_pack_tb
     output logic rob_free
 );
 
+  // Hold the packer in reset from time zero until the test has driven rst_n low for a
+  // clock edge, because the checker would otherwise judge the random state before it.
+  logic powered = 1'b0;
+  logic unit_rst_n;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) powered <= 1'b1;
+  end
+
+  assign unit_rst_n = rst_n && powered;
+
   pmd_llr_if #(
       .NT_MAX(NT_MAX)
   ) lmmse (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(unit_rst_n)
   );
 
   pmd_llr_if #(
       .NT_MAX(NT_MAX)
   ) kbest (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(unit_rst_n)
   );
 
   pmd_grp_info_if #(
       .NT_MAX(NT_MAX)
   ) info (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(unit_rst_n)
   );
 
   pmd_grp_param_if #(
@@ -93,7 +104,7 @@ module pmd_pack_tb
       .NT_MAX(NT_MAX)
   ) param (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(unit_rst_n)
   );
 
   pmd_axis_if #(
@@ -101,17 +112,17 @@ module pmd_pack_tb
       .USER_W(LLR_USER_W)
   ) stream (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(unit_rst_n)
   );
 
   pmd_status_if status (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(unit_rst_n)
   );
 
   pmd_release_if release_bus (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(unit_rst_n)
   );
 
   // Unpack both detector interfaces
@@ -183,7 +194,7 @@ module pmd_pack_tb
   // No job is aborted on this bench
   pmd_abort_if abort_bus (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(unit_rst_n)
   );
 
   assign abort_bus.job_aborted     = '0;
@@ -197,7 +208,7 @@ module pmd_pack_tb
       .DMA   (1'b1)
   ) u_pack (
       .clk        (clk),
-      .rst_n      (rst_n),
+      .rst_n      (unit_rst_n),
       .lmmse      (lmmse),
       .kbest      (kbest),
       .info       (info),

@@ -279,7 +279,7 @@ The test suite passes with these items open. Each has its reason.
    carried in the tag. Only the engine-busy assertion in the K-best checker would see a
    mismatch.
 10. With random initial state the bound checkers can fire at time zero, before reset. The
-    top-level testbenches hold reset from time zero.
+    top-level testbenches and the packer bench hold reset from time zero.
 11. An aborted group still passes through the QRD and R inversion before its context is
     released, about 460 cycles in the handset.
 12. The CPE DMA does not read ahead across jobs, so a job runs below one RE every 8 cycles
