@@ -3,7 +3,8 @@
 bind pmd_ingest pmd_ingest_checker #(
     .NR         (NR),
     .NT_MAX     (NT_MAX),
-    .FAULT_DEPTH(16)
+    .FAULT_DEPTH(16),
+    .DMA        (DMA)
 ) u_ingest_checker (
     .clk             (clk),
     .rst_n           (rst_n),

@@ -4,6 +4,7 @@ module pmd_ingest_checker #(
     parameter int unsigned NR = 4,
     parameter int unsigned NT_MAX = 4,
     parameter int unsigned FAULT_DEPTH = 8,
+    parameter bit DMA = 1'b1,
     localparam int unsigned HELD_W = $clog2(pmd_pkg::CTX + 1),
     localparam int unsigned FAULT_COUNT_W = $clog2(FAULT_DEPTH + 1)
 ) (
@@ -198,22 +199,25 @@ module pmd_ingest_checker #(
   assert property (start_valid && !start_ready |=> start_valid || start_withdraw)
   else $error("job start withdrawn without an abort");
 
-  // Abort flush: every buffered beat is dropped without a fault, and the job ends after it
-  a_flush_drops_channel :
-  assert property (ending && flush_busy && ch_head_valid |-> ch_pop)
-  else $error("channel beat kept during the abort flush");
+  // Abort flush: every buffered beat is dropped without a fault, and the job ends after it.
+  // Ingest without the DMA has no flush and ignores busy.
+  if (DMA) begin : g_flush
+    a_flush_drops_channel :
+    assert property (ending && flush_busy && ch_head_valid |-> ch_pop)
+    else $error("channel beat kept during the abort flush");
 
-  a_flush_drops_re :
-  assert property (ending && flush_busy && re_head_valid |-> re_pop)
-  else $error("RE beat kept during the abort flush");
+    a_flush_drops_re :
+    assert property (ending && flush_busy && re_head_valid |-> re_pop)
+    else $error("RE beat kept during the abort flush");
+
+    a_cut_after_flush :
+    assert property (done_valid && done_cut |-> !$past(flush_busy))
+    else $error("aborted job ended while the DMA was still flushing");
+  end
 
   a_flush_silent :
   assert property (ending |-> !reader_fault)
   else $error("packet fault raised while an aborted job ends");
-
-  a_cut_after_flush :
-  assert property (done_valid && done_cut |-> !$past(flush_busy))
-  else $error("aborted job ended while the DMA was still flushing");
 
   // Flag faults, y overflow included, are raised by the time the group takes its context
   a_flags_before_context :
