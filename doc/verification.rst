@@ -40,7 +40,8 @@ Unit tests
 ----------
 
 Each hard unit has a testbench of its own in ``dv/tests/unit``, run for the handset and
-the CPE parameters.
+the CPE parameters. The ingest, packer and register file benches also run the handset
+parameters without the DMA, as ``pmd_top_hs`` builds these units.
 
 ======================= ====================================================================
 Test                    Stimulus and checks
@@ -53,7 +54,8 @@ Test                    Stimulus and checks
 ``test_ingest``         Random jobs with resync cases (stray, surplus, missing, short and
                         long packets, wrong type), sustained group rate, context, credit and
                         RE buffer limits, reset in mid-packet, abort in mid-packet with the
-                        DMA flush and a next job that reuses the ID; values against the model
+                        DMA flush and a next job that reuses the ID, and without the DMA an
+                        abort that ignores the flush; values against the model
 ``test_qrd``            Bit-exact R, Q1H and perm for every layer count and channel type,
                         singular channels, zero layer, rank threshold, initiation interval,
                         random handshakes, reset, and checker probes
@@ -66,7 +68,8 @@ Test                    Stimulus and checks
                         PEDs, zero layers, word limits, class changes, clock gating
 ``test_list_llr``       Random unsorted lists, every modulation and layer count
 ``test_pack``           Backpressure, detectors overtaking in the reorder buffer, missing
-                        hypotheses with a gain below one, zero layers, MALFORMED groups
+                        hypotheses with a gain below one, zero layers, MALFORMED groups,
+                        read-error groups, the LLR sideband on every beat
 ``test_dma_read``       CPE only. Ring fetch at sizes 1 and 256 with wrap, RING_TAIL writes
                         during a fetch, slot and enable changes, a failed descriptor read and
                         its restart, group reads against memory with throttled AR and R,
@@ -84,10 +87,62 @@ Test                    Stimulus and checks
                         macro, and checker probes
 ======================= ====================================================================
 
-The ingest, packer and register file benches set the ``DMA`` parameter in both builds,
-because they drive read-error marks, the flush and DMA faults and check the LLR sideband.
-The handset configuration of these units, without that logic, is run only by the
-handset top-level tests.
+Builds without the DMA
+~~~~~~~~~~~~~~~~~~~~~~
+
+``pmd_ingest``, ``pmd_pack`` and ``pmd_regs`` take a ``DMA`` parameter, which is clear in
+the handset top. Their benches build each unit three times, and the pytest ID names the
+build (for example ``test_pack[hs_nodma]``).
+
+=============== ======================= ===================
+Bench           Builds with the DMA     Build without it
+=============== ======================= ===================
+``test_ingest`` ``handset``, ``cpe``    ``handset_nodma``
+``test_pack``   ``hs``, ``cpe``         ``hs_nodma``
+``test_regs``   ``handset``, ``cpe``    ``handset_nodma``
+=============== ======================= ===================
+
+The build without the DMA runs every case of its bench that needs no DMA, with the same
+model and expectations. Where the specification gives the DMA inputs no effect, the model
+applies that: a read-error mark is ignored, the packer's slot and group index are zero on
+every beat, and a fault of the DMA source is not captured or counted and does not set the
+FAULT cause. The cases below are not run without the DMA, because each one tests a DMA
+feature that this build leaves out.
+
+==================================== ==============================================================
+Case                                 DMA feature
+==================================== ==============================================================
+``test_ingest`` ``read_error_marks`` Read-error mark on the input streams
+``test_ingest`` ``abort_flush``      Ingest flush after an abort, with a next job that reuses the ID
+``test_pack`` ``read_error_groups``  Read-error bit of a packer context and BUS_ERROR status
+==================================== ==============================================================
+
+These cases run only without the DMA:
+
+============================================ ======================================================
+Case                                         Check
+============================================ ======================================================
+``test_ingest`` ``read_error_mark_ignored``  Groups whose channel packet, RE packet or both carry
+                                             the read-error mark are read, scaled and issued like
+                                             unmarked groups, and no group has ``bus_error``
+``test_ingest`` ``abort_without_flush``      An abort inside an RE payload ends the job at once
+                                             with ``done_cut`` while the flush input is held high,
+                                             the rest of the packet is dropped without a fault,
+                                             the job's queued channel packet is one PKT_STRAY, and
+                                             the next job is exact
+``test_pack`` ``read_error_mark_ignored``    Groups with ``bus_error`` leave as MALFORMED with zero
+                                             LLRs, and every beat has a zero slot and group index
+``test_regs`` ``dma_fault_source_ignored``   Every fault code on the DMA source alone leaves
+                                             FAULT_CAPTURE, the counters, the FAULT cause and
+                                             ``irq`` at zero, and beside an ingest fault with a
+                                             higher code only the ingest fault is captured and
+                                             counted
+============================================ ======================================================
+
+``abort_without_flush`` uses a new job ID for the next job. A packet of the aborted job
+that is still queued would be AHEAD for a job that reuses its ID, and only the CPE flush
+keeps such a packet away from it. The ingest checker leaves out its flush assertions
+without the DMA, because that ingest has no flush.
 
 Top-level tests
 ---------------

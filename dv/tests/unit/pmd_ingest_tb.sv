@@ -5,7 +5,8 @@ module pmd_ingest_tb #(
     parameter int unsigned NT_MAX = 4,
     parameter int unsigned Y_W = 21,
     parameter int unsigned RE_INTERVAL = 4,
-    parameter int unsigned MIN_RBS = 1
+    parameter int unsigned MIN_RBS = 1,
+    parameter bit DMA = 1'b1
 ) (
     input logic clk,
     input logic rst_n,
@@ -175,12 +176,11 @@ module pmd_ingest_tb #(
       .rst_n(rst_n)
   );
 
-  // The bench plays the DMA read-error marks and flush in every build
   pmd_ingest #(
       .NR     (NR),
       .NT_MAX (NT_MAX),
       .Y_W    (Y_W),
-      .DMA    (1'b1),
+      .DMA    (DMA),
       .MIN_RBS(MIN_RBS)
   ) u_ingest (
       .clk        (clk),

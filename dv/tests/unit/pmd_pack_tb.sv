@@ -5,6 +5,7 @@ module pmd_pack_tb
 #(
     parameter  int unsigned NR      = 4,
     parameter  int unsigned NT_MAX  = 4,
+    parameter  bit          DMA     = 1'b1,
     localparam int unsigned LAYER_W = (NT_MAX > 1) ? $clog2(NT_MAX) : 1,
     localparam int unsigned LLRS    = NT_MAX * Q_MAX
 ) (
@@ -202,10 +203,9 @@ module pmd_pack_tb
   assign abort_bus.issue_end_ctx   = '0;
   assign abort_bus.issue_end_count = '0;
 
-  // The bench checks the sideband and read errors, which the packer keeps only for a DMA
   pmd_pack #(
       .NT_MAX(NT_MAX),
-      .DMA   (1'b1)
+      .DMA   (DMA)
   ) u_pack (
       .clk        (clk),
       .rst_n      (unit_rst_n),

@@ -3,7 +3,8 @@
 module pmd_regs_tb
   import pmd_pkg::*;
 #(
-    parameter bit CPE = 1'b0
+    parameter bit CPE = 1'b0,
+    parameter bit DMA = 1'b1
 ) (
     input  logic                             clk,
     input  logic                             rst_n,
@@ -154,12 +155,11 @@ module pmd_regs_tb
   assign u_status.re_count = status_re_count;
   assign u_status.pending  = status_pending;
 
-  // Every build takes DMA faults here, so that the fault tests drive all four sources
   pmd_regs #(
       .NR    (NR),
       .NT_MAX(NT_MAX),
       .CPE   (CPE),
-      .DMA   (1'b1)
+      .DMA   (DMA)
   ) u_regs (
       .clk            (clk),
       .rst_n          (rst_n),

@@ -15,10 +15,11 @@ import pmd_sim
 from pmd_model import fixed
 
 BUILDS = {
-    "handset": {"NR": 4, "NT_MAX": 4, "Y_W": 21, "RE_INTERVAL": 4, "MIN_RBS": 1},
-    "cpe": {"NR": 8, "NT_MAX": 8, "Y_W": 22, "RE_INTERVAL": 8, "MIN_RBS": 2},
+    "handset": {"NR": 4, "NT_MAX": 4, "Y_W": 21, "RE_INTERVAL": 4, "MIN_RBS": 1, "DMA": 1},
+    "handset_nodma": {"NR": 4, "NT_MAX": 4, "Y_W": 21, "RE_INTERVAL": 4, "MIN_RBS": 1, "DMA": 0},
+    "cpe": {"NR": 8, "NT_MAX": 8, "Y_W": 22, "RE_INTERVAL": 8, "MIN_RBS": 2, "DMA": 1},
 }
-GROUP_PERIOD = {"handset": 48, "cpe": 192}
+GROUP_PERIOD = {"handset": 48, "handset_nodma": 48, "cpe": 192}
 
 SOURCES = [
     "rtl/pmd_pkg.sv",
@@ -128,6 +129,7 @@ class Traffic:
         self.nr = BUILDS[build]["NR"]
         self.nt_max = BUILDS[build]["NT_MAX"]
         self.min_rbs = BUILDS[build]["MIN_RBS"]
+        self.dma = BUILDS[build]["DMA"] == 1
         self.rng = rng
         self.jobs = []
         self.streams = ([], [])
@@ -329,8 +331,9 @@ def resync(traffic):
                 packet.beats_field == length and len(packet.payload) == length
                 for packet, length in zip(packets, lengths)
             )
-            # A read error on a whole packet zeroes the group without a packet fault
-            read_error = good and any(packet.read_error for packet in packets)
+            # A read error on a whole packet zeroes the group without a packet fault.
+            # Ingest without the DMA has no read-error mark, so it reads the group.
+            read_error = good and traffic.dma and any(packet.read_error for packet in packets)
             groups.append(GroupResult(job, group, not good or read_error, packets[0].samples,
                                       packets[1].samples, bus_error=read_error))
             if not good:
@@ -1236,7 +1239,7 @@ async def context_and_credit_limits(dut):
     assert bench.max_outstanding == ROB_DEPTH, f"credits peaked at {bench.max_outstanding}"
     # The CPE's smallest group has 24 REs, so its RE buffer fills before every
     # context is taken, and there the context limit is only checked as a bound.
-    if build == "handset":
+    if params["MIN_RBS"] == 1:
         assert bench.max_held == CTX, f"contexts peaked at {bench.max_held}"
     else:
         assert bench.max_held <= CTX, f"contexts peaked at {bench.max_held}"
@@ -1389,22 +1392,126 @@ async def overflow_fault_timing(dut):
         assert fault - beat < 2000, f"group {group}: fault {fault - beat} cycles after the beat"
 
 
+@cocotb.test()
+async def read_error_mark_ignored(dut):
+    """Without the DMA, groups whose packets carry a read-error mark are read as unmarked."""
+    build = _build()
+    assert not BUILDS[build]["DMA"], "this case is for a build without the DMA"
+    rng = random.Random(cocotb.RANDOM_SEED + 5)
+    traffic = Traffic(build, rng)
+    marked = set()
+    for marks in ((True, False), (False, True), (True, True)):
+        job = traffic.job(groups=4)
+        for group in range(job.groups):
+            channel_error, re_error = marks if group % 2 == 1 else (False, False)
+            traffic.group(job, group, channel_error=channel_error, re_error=re_error)
+            if channel_error or re_error:
+                marked.add((job.job_id, group))
+    traffic.full_job(traffic.job(groups=2))
+    bench, expected = await _run_traffic(dut, traffic, Knobs(), "read_error_mark_ignored")
+
+    # Every marked group must have been read, detected and issued like any other
+    detected = {(info["job_id"], info["group"]) for info in bench.info_seen if not info["malformed"]}
+    assert marked <= detected, f"marked groups {sorted(marked - detected)} were not read"
+    assert not any(info["bus_error"] for info in bench.info_seen), "a group was marked with a read error"
+    dut._log.info("read_error_mark_ignored: %d marked groups read and issued, %d REs", len(marked),
+                  expected.re_total)
+
+
+@cocotb.test()
+async def abort_without_flush(dut):
+    """Without the DMA an abort ends the job at once whatever the flush input, and later packets are strays."""
+    build = _build()
+    assert not BUILDS[build]["DMA"], "this case is for a build without the DMA"
+    rng = random.Random(cocotb.RANDOM_SEED + 6)
+    label = "abort_without_flush"
+    bench = Bench(dut, build, rng, Knobs(stall_probability=0.0))
+    await bench.start()
+    bench.release_reset()
+
+    # Group 1 of the aborted job sends its channel packet only, queued behind group 0
+    aborted_traffic = Traffic(build, rng)
+    aborted = aborted_traffic.job(job_id=5, groups=3)
+    aborted_traffic.group(aborted, 0, channel_style="normal", re_style="normal")
+    aborted_traffic.group(aborted, 1, re=False, channel_style="normal")
+
+    # Give the next job another ID, because a left-over packet of job 5 would be AHEAD for it
+    traffic = Traffic(build, rng)
+    traffic.used_ids.add(aborted.job_id)
+    after = traffic.job(groups=2)
+    after.slot = 1
+    traffic.full_job(after)
+    expected = Expected(traffic)
+    expected.ingest_faults = sorted(expected.ingest_faults + [(FAULT_PKT_STRAY, aborted.job_id, 1)])
+
+    bench.jobs = [aborted, after]
+    bench.channel.load(aborted_traffic.streams[CHANNEL])
+    bench.res.load(aborted_traffic.streams[RE])
+    ingest = dut.u_ingest
+
+    # Abort once ingest is a few beats into the RE payload of group 0
+    while not (int(ingest.group_open.value) and int(ingest.re_state.value) == 1
+               and int(ingest.re_beat.value) >= 3):
+        await bench.step()
+        assert bench.cycle < 20000, f"{label}: group 0 never opened"
+    dut.job_abort_valid.value = 1
+    dut.job_abort_slot.value = aborted.slot
+    await bench.step()
+    abort_cycle = bench.cycle
+    dut.job_abort_valid.value = 0
+    re_left = len(bench.res.beats)
+    dut._log.info("%s: abort at cycle %d with %d RE beats of group 0 still to send", label,
+                  abort_cycle, re_left)
+
+    # Hold the flush input high to the end, which an ingest with the DMA would wait for
+    dut.flush_busy.value = 1
+
+    # The job ends with done_cut, and none of its groups or faults are seen
+    cut_done = None
+    while bench.next_job < 2:
+        await bench.step()
+        assert bench.cycle - abort_cycle < 20000, f"{label}: the next job never started"
+        if int(dut.job_done_valid.value) and int(dut.job_done_cut.value):
+            cut_done = bench.cycle
+    started = bench.cycle
+    assert cut_done is not None and cut_done <= started, f"{label}: no cut done before the next job"
+    assert bench.done_slots == [aborted.slot], f"{label}: done slots {bench.done_slots}"
+    assert not bench.info_seen and not bench.ingest_faults, (
+        f"{label}: the aborted job gave {len(bench.info_seen)} groups and faults {bench.ingest_faults}"
+    )
+    dut._log.info("%s: input ended at cycle %d, next job started at %d", label, cut_done, started)
+    bench.done_slots.clear()
+    bench.channel.load(traffic.streams[CHANNEL])
+    bench.res.load(traffic.streams[RE])
+
+    # The rest of group 0 leaves no trace, group 1 is one stray, and the next job is exact
+    await bench.run(expected, bench.cycle + 40000, label)
+    expected.check(bench, label)
+    assert not bench.res.beats and not bench.channel.beats
+    dut.flush_busy.value = 0
+
+
 # Pytest entry points
 
-TESTCASES = [
+CASES = [
     "random_jobs",
     "resync_cases",
     "sustained_rate",
-    "read_error_marks",
     "reset_mid_packet",
     "context_and_credit_limits",
-    "abort_flush",
     "overflow_fault_timing",
 ]
+DMA_ONLY = ["read_error_marks", "abort_flush"]
+NO_DMA_ONLY = ["read_error_mark_ignored", "abort_without_flush"]
 
 
-@pytest.mark.parametrize("testcase", TESTCASES)
-@pytest.mark.parametrize("build", list(BUILDS))
+def _build_cases():
+    for build, parameters in BUILDS.items():
+        for testcase in CASES + (DMA_ONLY if parameters["DMA"] else NO_DMA_ONLY):
+            yield pytest.param(build, testcase, id=f"{build}-{testcase}")
+
+
+@pytest.mark.parametrize("build,testcase", list(_build_cases()))
 def test_ingest(build, testcase):
     pmd_sim.run(
         toplevel="pmd_ingest_tb",

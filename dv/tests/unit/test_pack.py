@@ -103,10 +103,11 @@ class Group:
             return rng.randint(-4000, 4000)
         return rng.randint(-LI_LIMIT, LI_LIMIT - 1)
 
-    def expected(self):
+    def expected(self, dma):
         """Data beats, status word and the status pulse fields of the group."""
         layers, bits = self.layers, self.bits
-        code = STATUS_BUS_ERROR if self.bus_error else STATUS_MALFORMED
+        # A packer without the DMA keeps no read-error bit, so a marked group is MALFORMED
+        code = STATUS_BUS_ERROR if self.bus_error and dma else STATUS_MALFORMED
         if self.malformed:
             llr_bytes = [0] * (self.re_count * layers * bits)
             word = fixed.status_word(code, 0, self.job_id, self.group_index, 0, 0, 0)
@@ -152,6 +153,7 @@ class Bench:
     def __init__(self, dut, lmmse_latency=24, kbest_latency=None, ready="always", interval=None, gaps=True):
         self.dut = dut
         self.nt_max = int(os.environ["PMD_NT_MAX"])
+        self.dma = os.environ["PMD_DMA"] == "1"
         self.rng = random.Random(cocotb.RANDOM_SEED)
         self.latency = (lmmse_latency, kbest_latency if kbest_latency is not None else self.rng.randint(60, 200))
         self.ready = ready
@@ -220,10 +222,12 @@ class Bench:
                 expected, number = self.beats.popleft()
                 self.received.setdefault(number, []).append(got[0])
                 group = self.groups[number]
+                # The sideband serves only the DMA, and is zero without it
                 sideband = (int(dut.llr_slot.value), int(dut.llr_group_index.value))
-                assert sideband == (group.slot, group.group_index), (
+                want = (group.slot, group.group_index) if self.dma else (0, 0)
+                assert sideband == want, (
                     f"group {number}: beat marked slot {sideband[0]} group {sideband[1]}, "
-                    f"expected slot {group.slot} group {group.group_index}"
+                    f"expected slot {want[0]} group {want[1]}"
                 )
                 self.sidebands_checked += 1
                 assert got == expected, (
@@ -303,7 +307,7 @@ class Bench:
         re_index = 0
         for group in groups:
             self.groups[group.number] = group
-            beats, pulse = group.expected()
+            beats, pulse = group.expected(self.dma)
             self.beats.extend((beat, group.number) for beat in beats)
             self.pulses.append((pulse, group.number))
 
@@ -498,6 +502,36 @@ async def read_error_groups(dut):
 
 
 @cocotb.test()
+async def read_error_mark_ignored(dut):
+    # Without the DMA the same marked groups leave as MALFORMED, and no beat
+    # carries the slot or group index of its group.
+    bench = Bench(dut, ready="random")
+    assert not bench.dma, "this case is for a build without the DMA"
+    await bench.start()
+    groups = []
+    for number in range(30):
+        kind = number % 3
+        groups += make_groups(
+            bench.rng,
+            bench.nt_max,
+            1,
+            number,
+            bus_error=kind == 0,
+            malformed=kind == 1,
+            re_count=12 * (1 + number % 4),
+            slot=1 + number % 3,
+            group_index=bench.rng.randrange(1, 1 << 16),
+        )
+    await bench.run(groups)
+    bench.report("read error mark ignored")
+    assert bench.groups_done == len(groups)
+    assert bench.sidebands_checked == bench.beats_checked
+    marked = sum(group.bus_error for group in groups)
+    dut._log.info("%d marked groups left as MALFORMED, %d beats with a zero sideband", marked,
+                  bench.sidebands_checked)
+
+
+@cocotb.test()
 async def full_rate_at_the_largest_re(dut):
     # Every layer at 64-QAM with the minimum group: the packer must take one RE
     # per interval without holding back the credits.
@@ -543,7 +577,21 @@ async def reset_in_traffic(dut):
     assert bench.groups_done == len(groups)
 
 
-BUILDS = {"hs": {"NR": 4, "NT_MAX": 4}, "cpe": {"NR": 8, "NT_MAX": 8}}
+BUILDS = {
+    "hs": {"NR": 4, "NT_MAX": 4, "DMA": 1},
+    "hs_nodma": {"NR": 4, "NT_MAX": 4, "DMA": 0},
+    "cpe": {"NR": 8, "NT_MAX": 8, "DMA": 1},
+}
+DMA_ONLY = ["read_error_groups"]
+NO_DMA_ONLY = ["read_error_mark_ignored"]
+
+
+def _cases(dma):
+    """Every cocotb test of this file that applies to the build."""
+    kind = type(random_groups_with_backpressure)
+    names = [name for name, value in globals().items() if isinstance(value, kind)]
+    left_out = NO_DMA_ONLY if dma else DMA_ONLY
+    return [name for name in names if name not in left_out]
 
 
 @pytest.mark.parametrize("build", sorted(BUILDS))
@@ -575,5 +623,6 @@ def test_pack(build):
         parameters=parameters,
         build_name=f"pack_{build}",
         test_module="test_pack",
-        extra_env={"PMD_NT_MAX": str(parameters["NT_MAX"])},
+        testcase=_cases(parameters["DMA"]),
+        extra_env={"PMD_NT_MAX": str(parameters["NT_MAX"]), "PMD_DMA": str(parameters["DMA"])},
     )

@@ -62,6 +62,11 @@ def _cpe():
     return os.environ.get("PMD_CPE") == "1"
 
 
+def _live_sources():
+    """Fault sources that the build counts, the DMA source last."""
+    return SOURCES if os.environ.get("PMD_DMA") == "1" else SOURCES - 1
+
+
 def _build_value(cpe):
     nr, layers = (8, 8) if cpe else (4, 4)
     return nr | layers << 4 | 4 << 8 | 5 << 12 | int(cpe) << 16
@@ -317,7 +322,8 @@ async def submit_abort_and_pop_commands(dut):
 class FaultModel:
     """Fault capture, counters and interrupt causes as the register table defines them."""
 
-    def __init__(self):
+    def __init__(self, sources=SOURCES):
+        self.sources = sources
         self.capture = 0
         self.counts = [0] * FAULT_CODES
         self.causes = 0
@@ -327,6 +333,7 @@ class FaultModel:
     def cycle(self, events, write):
         """Advance one clock; events is a list of (source, code, job, group), write is (offset, data, strobe) or None."""
         offset, data, strobe = write if write else (None, 0, 0)
+        events = [event for event in events if event[0] < self.sources]
         clear_capture = offset == FAULT_CAPTURE and strobe & 1 and data & 1
         if events and (not self.capture & 1 or clear_capture):
             _, code, job, group = min(events, key=lambda event: (event[1], event[0]))
@@ -360,7 +367,7 @@ async def faults_and_interrupts_random(dut):
     """Random faults from every source against capture, counters, causes and irq, with clears in the same cycles."""
     rng = random.Random(cocotb.RANDOM_SEED)
     await _start(dut)
-    model = FaultModel()
+    model = FaultModel(_live_sources())
     access = None
     phase = 0
     counters = {"same_cycle_clears": 0, "multi_fault_cycles": 0, "reads": 0, "events": 0}
@@ -410,7 +417,7 @@ async def faults_and_interrupts_random(dut):
             phase = 2
             if access[0]:
                 write = access[1:]
-                counters["same_cycle_clears"] += bool(events)
+                counters["same_cycle_clears"] += any(event[0] < model.sources for event in events)
             else:
                 await ReadOnly()
                 in_read_only = True
@@ -427,8 +434,9 @@ async def faults_and_interrupts_random(dut):
             await ReadOnly()
         expected_irq = model.cycle(events, write)
         assert int(dut.irq.value) == expected_irq, f"cycle {cycle}: irq {int(dut.irq.value)}, expected {expected_irq}"
-        counters["multi_fault_cycles"] += len(events) > 1
-        counters["events"] += len(events)
+        live = [event for event in events if event[0] < model.sources]
+        counters["multi_fault_cycles"] += len(live) > 1
+        counters["events"] += len(live)
         await FallingEdge(dut.clk)
         if cycle % 2000 == 1999:
             dut._log.info("%d cycles: %s", cycle + 1, counters)
@@ -451,9 +459,10 @@ async def fault_counter_saturates(dut):
     await FallingEdge(dut.clk)
 
     # Raise code 9 on every source until the counter must saturate
+    live = _live_sources()
     dut.fault_valid.value = (1 << SOURCES) - 1
     dut.fault_code.value = sum(9 << (4 * source) for source in range(SOURCES))
-    cycles = 0xFFFF // SOURCES + 10
+    cycles = 0xFFFF // live + 10
     for cycle in range(cycles):
         await FallingEdge(dut.clk)
         if cycle % 5000 == 4999:
@@ -466,7 +475,7 @@ async def fault_counter_saturates(dut):
     await FallingEdge(dut.clk)
     dut.fault_valid.value = 0
     value = await apb.read(FAULT_COUNT + 4 * 9)
-    assert value == SOURCES, f"counter after clear and one more cycle of faults reads {value}"
+    assert value == live, f"counter after clear and one more cycle of faults reads {value}"
     capture = await apb.read(FAULT_CAPTURE)
     assert capture & 1 and (capture >> 4) & 0xF == 9
     dut._log.info("counter saturated after %d cycles and cleared", cycles)
@@ -884,8 +893,71 @@ async def ring_head_clear(dut):
     dut._log.info("%s: %d head clears from %d ring writes", "CPE" if cpe else "handset", len(clears),
                   len(writes))
 
-@pytest.mark.parametrize("cpe", [0, 1], ids=["handset", "cpe"])
-def test_regs(cpe):
+@cocotb.test()
+async def dma_fault_source_ignored(dut):
+    """Without the DMA its fault source changes no capture, counter, cause or irq."""
+    assert _live_sources() < SOURCES, "this case is for a build without the DMA"
+    rng = random.Random(cocotb.RANDOM_SEED + 8)
+    await _start(dut)
+    apb = ApbPort(dut)
+    await apb.write(IRQ_ENABLE, 0xF)
+    dma = SOURCES - 1
+
+    # Every code on the DMA source alone, BUS_ERROR and RING_FETCH among them
+    await FallingEdge(dut.clk)
+    for code in range(1, FAULT_CODES):
+        dut.fault_valid.value = 1 << dma
+        dut.fault_code.value = code << (4 * dma)
+        dut.fault_job_id.value = rng.getrandbits(8) << (8 * dma)
+        dut.fault_group.value = rng.getrandbits(16) << (16 * dma)
+        await ReadOnly()
+        assert int(dut.irq.value) == 0, f"irq raised after a DMA fault, code {code}"
+        await FallingEdge(dut.clk)
+    dut.fault_valid.value = 0
+    await FallingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    assert int(dut.irq.value) == 0, "irq raised by DMA faults"
+    assert await apb.read(FAULT_CAPTURE) == 0, "a DMA fault was captured"
+    assert await apb.read(IRQ_STATUS) & IRQ_FAULT == 0, "a DMA fault set the FAULT cause"
+    for code in range(FAULT_CODES):
+        value = await apb.read(FAULT_COUNT + 4 * code)
+        assert value == 0, f"FAULT_COUNT{code} reads {value} after DMA faults only"
+
+    # Beside an ingest fault with a higher code, the ingest fault is captured and counted alone
+    await FallingEdge(dut.clk)
+    dut.fault_valid.value = 1 << 1 | 1 << dma
+    dut.fault_code.value = 5 << 4 | 11 << (4 * dma)
+    dut.fault_job_id.value = 0x3C << 8 | 0x77 << (8 * dma)
+    dut.fault_group.value = 0x0123 << 16 | 0x4567 << (16 * dma)
+    await FallingEdge(dut.clk)
+    dut.fault_valid.value = 0
+    capture = await apb.read(FAULT_CAPTURE)
+    assert capture == 1 | 5 << 4 | 0x3C << 8 | 0x0123 << 16, f"FAULT_CAPTURE {capture:#x}"
+    assert await apb.read(FAULT_COUNT + 4 * 5) == 1
+    assert await apb.read(FAULT_COUNT + 4 * 11) == 0, "the DMA fault beside it was counted"
+    assert await apb.read(IRQ_STATUS) & IRQ_FAULT
+    dut._log.info("DMA source ignored for %d codes alone and beside an ingest fault", FAULT_CODES - 1)
+
+
+BUILDS = {
+    "handset": {"CPE": 0, "DMA": 1},
+    "handset_nodma": {"CPE": 0, "DMA": 0},
+    "cpe": {"CPE": 1, "DMA": 1},
+}
+NO_DMA_ONLY = ["dma_fault_source_ignored"]
+
+
+def _cases(dma):
+    """Every cocotb test of this file that applies to the build."""
+    kind = type(register_map_after_reset)
+    names = [name for name, value in globals().items() if isinstance(value, kind)]
+    return [name for name in names if dma == 0 or name not in NO_DMA_ONLY]
+
+
+@pytest.mark.parametrize("build", list(BUILDS))
+def test_regs(build):
+    parameters = BUILDS[build]
+    name = ("cpe" if parameters["CPE"] else "hs") + ("" if parameters["DMA"] else "_nodma")
     pmd_sim.run(
         toplevel="pmd_regs_tb",
         sources=[
@@ -900,10 +972,11 @@ def test_regs(cpe):
             "dv/sva/pmd_regs_bind.sv",
             "dv/tests/unit/pmd_regs_tb.sv",
         ],
-        build_name=f"regs_{'cpe' if cpe else 'hs'}",
-        parameters={"CPE": cpe},
+        build_name=f"regs_{name}",
+        parameters=parameters,
+        testcase=_cases(parameters["DMA"]),
         test_module="test_regs",
-        extra_env={"PMD_CPE": str(cpe)},
+        extra_env={"PMD_CPE": str(parameters["CPE"]), "PMD_DMA": str(parameters["DMA"])},
     )
 
 
