@@ -280,7 +280,7 @@ The test suite passes with these items open. Each has its reason.
    carried in the tag. Only the engine-busy assertion in the sorter checker
    (`pmd_kbest_sorter_checker`) would see a mismatch.
 10. With random initial state the bound checkers can fire at time zero, before reset. The
-    top-level testbenches hold reset from time zero.
+    top-level testbenches and the packer bench hold reset from time zero.
 11. An aborted group still passes through the QRD and R inversion before its context is
     released, about 540 cycles in the handset (QRD latency 462 cycles and R inversion
     75 to 78).
