@@ -346,6 +346,13 @@ Header queue depth      Eight entries in the handset and four in the CPE, where 
                         at most five and three REs are inside a level
 ======================= ======================================================= ========
 
+Two of these cuts rely on rules from outside the K-best unit, and a bound checker asserts
+each of them. ``pmd_kbest_expand_checker`` fails when a lane starts an RE while the first
+parent of its previous RE is still loading the stages' settings, which the RE interval
+rules out today with no cycle to spare. ``pmd_kbest_context_checker`` fails when an RE of
+a context arrives between the context's information and parameter broadcasts, while its
+zero-layer mask is not yet permuted.
+
 Two other units had such state, and it has been cut as well:
 
 * The LMMSE LLR pipeline carried the axis labels, the bit map, the scale and the shift of

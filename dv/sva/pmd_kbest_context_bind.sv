@@ -6,5 +6,8 @@ bind pmd_kbest pmd_kbest_context_checker u_kbest_context_checker (
     .info_valid (info.valid),
     .info_ctx   (info.ctx),
     .param_valid(param.valid),
-    .param_ctx  (param.ctx)
+    .param_ctx  (param.ctx),
+    .re_valid   (in.valid),
+    .re_kbest   (in.tag.kbest),
+    .re_ctx     (in.tag.ctx)
 );

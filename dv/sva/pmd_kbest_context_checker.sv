@@ -8,7 +8,10 @@ module pmd_kbest_context_checker
     input logic             info_valid,
     input logic [CTX_W-1:0] info_ctx,
     input logic             param_valid,
-    input logic [CTX_W-1:0] param_ctx
+    input logic [CTX_W-1:0] param_ctx,
+    input logic             re_valid,
+    input logic             re_kbest,
+    input logic [CTX_W-1:0] re_ctx
 );
 
   logic [CTX-1:0] waiting;
@@ -43,5 +46,10 @@ module pmd_kbest_context_checker
   broadcasts_apart :
   assert property (param_valid && info_valid |-> param_ctx != info_ctx)
   else $error("information and parameters of context %0d in one cycle", param_ctx);
+
+  // Take no RE of a context before its parameters, because the mask is permuted on arrival
+  re_after_params :
+  assert property (re_valid && re_kbest |-> !waiting[re_ctx])
+  else $error("K-best RE of context %0d before its parameters", re_ctx);
 
 endmodule

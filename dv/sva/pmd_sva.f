@@ -11,6 +11,7 @@ dv/sva/pmd_ingest_checker.sv
 dv/sva/pmd_job_queue_checker.sv
 dv/sva/pmd_kbest_checker.sv
 dv/sva/pmd_kbest_context_checker.sv
+dv/sva/pmd_kbest_expand_checker.sv
 dv/sva/pmd_kbest_sorter_checker.sv
 dv/sva/pmd_list_llr_checker.sv
 dv/sva/pmd_lmmse_llr_checker.sv
@@ -37,6 +38,7 @@ dv/sva/pmd_ingest_bind.sv
 dv/sva/pmd_job_queue_bind.sv
 dv/sva/pmd_kbest_bind.sv
 dv/sva/pmd_kbest_context_bind.sv
+dv/sva/pmd_kbest_expand_bind.sv
 dv/sva/pmd_kbest_sorter_bind.sv
 dv/sva/pmd_list_llr_bind.sv
 dv/sva/pmd_lmmse_llr_bind.sv
