@@ -247,3 +247,57 @@ CPE DMA review
      - low
      - The counters use the code the group is retired with, BUS_ERROR here.
      - ``test_top_cpe[write_errors]``
+
+Area and timing changes
+-----------------------
+
+The area cuts of the K-best unit and the change to the QRD's output handshake made after
+the first full-top synthesis were reviewed afterwards from their diffs and the
+microarchitecture document, in the same way.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - AR1
+     - A K-best lane takes an RE 8 cycles after the previous one, the fastest that the
+       RE interval allows. The expander stages load their settings as the first parent
+       of an RE passes, and the output register takes the last of them in the cycle in
+       which the next RE overwrites the lane's settings. One more pipeline stage would
+       give the old RE's parents the new settings.
+     - low
+     - None needed at today's depth. A bound assertion fails when a lane starts while its
+       previous first parent is still loading the stages.
+     - ``lane_held_for_stages`` in ``pmd_kbest_expand_checker``, run by ``test_kbest`` and
+       both top-level tests
+   * - AR2
+     - An RE of a context arrives after its information broadcast and before its
+       parameters, while the zero-layer mask is not yet permuted in place.
+     - low
+     - The RE issue sends no RE of a group before its parameters. A K-best assertion now
+       checks the same rule at the unit.
+     - ``re_after_params`` in ``pmd_kbest_context_checker``; ``a_parameters_first`` in
+       ``pmd_re_issue_checker``
+   * - AR3
+     - Header queues of 5 entries in the handset and 3 in the CPE. Every issue order of
+       nine REs at the minimum gaps plus up to two idle cycles, fast REs before slow
+       ones, fills exactly 5 and 3. Depths of 4 and 2 overwrite the first header one
+       cycle before its read.
+     - low
+     - Depths kept at 5 and 3.
+     - ``queue_bounded`` in ``pmd_kbest_checker``; ``test_kbest``, ``test_top_hs``,
+       ``test_top_cpe``
+   * - AR4
+     - The CPE top's synthesis failed setup by 701.8 ps. The R inversion's filter state
+       decided its input ready, the selector passed it on, and in the QRD it chose the
+       read enable of all 104 row-store macros in the same cycle.
+     - high
+     - The QRD reads a finished group only into an empty output register, so the enable
+       no longer depends on the ready. A group can leave at most every other cycle.
+     - ``make synth SYNTH_TOP=pmd_top_cpe ABC_AREA=1 CORNERS=WC``; ``test_qrd``
+       back_to_back_interval
