@@ -132,61 +132,65 @@ module pmd_kbest
     assign link_last[DEPTH][lane] = 1'b0;
   end
 
+  // Tree row that each level takes, and the row it hands on
+  logic signed [    KB_R_W-1:0] level_row_re   [DEPTH] [NT_MAX];
+  logic signed [    KB_R_W-1:0] level_row_im   [DEPTH] [NT_MAX];
+  logic        [PIVOT_SQ_W-1:0] level_pivot_sq [DEPTH];
+  logic signed [    KB_R_W-1:0] handed_row_re  [DEPTH] [NT_MAX];
+  logic signed [    KB_R_W-1:0] handed_row_im  [DEPTH] [NT_MAX];
+  logic        [PIVOT_SQ_W-1:0] handed_pivot_sq[DEPTH];
+
   for (genvar coord = 0; coord < DEPTH; coord++) begin : g_level
-    // Only the entries from the diagonal on are kept, because a level
-    // masks every entry left of its own coordinate. The imaginary level of a
-    // layer also drops the imaginary part of the diagonal, which it never reads.
     localparam int unsigned LAYER = coord / 2;
     localparam int unsigned ENTRIES = NT_MAX - LAYER;
-    localparam int unsigned FIRST_IMAG = coord % 2;
-    localparam int unsigned IMAG_KEPT = ENTRIES - FIRST_IMAG;
-    localparam int unsigned ROW_WORD_W = (ENTRIES + IMAG_KEPT) * KB_R_W + PIVOT_SQ_W;
+    localparam int unsigned ROW_WORD_W = 2 * ENTRIES * KB_R_W + PIVOT_SQ_W;
 
-    logic        [ROW_WORD_W-1:0] write_word;
-    logic        [ROW_WORD_W-1:0] read_word;
-    logic signed [    KB_R_W-1:0] row_re     [NT_MAX];
-    logic signed [    KB_R_W-1:0] row_im     [NT_MAX];
-    logic        [PIVOT_SQ_W-1:0] pivot_sq;
+    // Keep the row of a layer in the store of its first level, the level of the imaginary part,
+    // which hands it on to the level of the real part with the header. Only the entries from the
+    // diagonal on are kept, because a level masks every entry left of its own coordinate.
+    if (coord % 2 == 1) begin : g_store
+      logic [ROW_WORD_W-1:0] write_word;
+      logic [ROW_WORD_W-1:0] read_word;
 
-    // Pack the row and its squared pivot
-    always_comb begin
-      write_word = '0;
-      for (int entry = 0; entry < ENTRIES; entry++) begin
-        write_word[entry*KB_R_W+:KB_R_W] = param.kb_r_re[LAYER][LAYER+entry];
+      // Pack the row and its squared pivot
+      always_comb begin
+        for (int entry = 0; entry < ENTRIES; entry++) begin
+          write_word[entry*KB_R_W+:KB_R_W] = param.kb_r_re[LAYER][LAYER+entry];
+          write_word[(ENTRIES+entry)*KB_R_W+:KB_R_W] = param.kb_r_im[LAYER][LAYER+entry];
+        end
+        write_word[ROW_WORD_W-1-:PIVOT_SQ_W] = param_pivot_sq[LAYER];
       end
-      for (int entry = FIRST_IMAG; entry < ENTRIES; entry++) begin
-        write_word[(ENTRIES+entry-FIRST_IMAG)*KB_R_W+:KB_R_W] = param.kb_r_im[LAYER][LAYER+entry];
-      end
-      write_word[ROW_WORD_W-1-:PIVOT_SQ_W] = param_pivot_sq[LAYER];
-    end
 
-    // Read the row while the header moves down from the level above
-    pmd_ram_1r1w #(
-        .DEPTH(CTX),
-        .WIDTH(ROW_WORD_W)
-    ) u_row_store (
-        .clk          (clk),
-        .write_enable (param.valid),
-        .write_address(param.ctx),
-        .write_data   (write_word),
-        .read_enable  (link_next_valid[coord+1]),
-        .read_address (link_next_ctx[coord+1]),
-        .read_data    (read_word)
-    );
+      // Read the row while the header moves down from the level above
+      pmd_ram_1r1w #(
+          .DEPTH(CTX),
+          .WIDTH(ROW_WORD_W)
+      ) u_row_store (
+          .clk          (clk),
+          .write_enable (param.valid),
+          .write_address(param.ctx),
+          .write_data   (write_word),
+          .read_enable  (link_next_valid[coord+1]),
+          .read_address (link_next_ctx[coord+1]),
+          .read_data    (read_word)
+      );
 
-    // Unpack, with zeros for the entries not kept
-    always_comb begin
-      for (int k = 0; k < NT_MAX; k++) begin
-        row_re[k] = '0;
-        row_im[k] = '0;
+      // Unpack, with zeros for the entries not kept
+      always_comb begin
+        for (int k = 0; k < NT_MAX; k++) begin
+          level_row_re[coord][k] = '0;
+          level_row_im[coord][k] = '0;
+        end
+        for (int entry = 0; entry < ENTRIES; entry++) begin
+          level_row_re[coord][LAYER+entry] = read_word[entry*KB_R_W+:KB_R_W];
+          level_row_im[coord][LAYER+entry] = read_word[(ENTRIES+entry)*KB_R_W+:KB_R_W];
+        end
+        level_pivot_sq[coord] = read_word[ROW_WORD_W-1-:PIVOT_SQ_W];
       end
-      for (int entry = 0; entry < ENTRIES; entry++) begin
-        row_re[LAYER+entry] = read_word[entry*KB_R_W+:KB_R_W];
-      end
-      for (int entry = FIRST_IMAG; entry < ENTRIES; entry++) begin
-        row_im[LAYER+entry] = read_word[(ENTRIES+entry-FIRST_IMAG)*KB_R_W+:KB_R_W];
-      end
-      pivot_sq = read_word[ROW_WORD_W-1-:PIVOT_SQ_W];
+    end else begin : g_handed
+      assign level_row_re[coord]   = handed_row_re[coord+1];
+      assign level_row_im[coord]   = handed_row_im[coord+1];
+      assign level_pivot_sq[coord] = handed_pivot_sq[coord+1];
     end
 
     pmd_kbest_level #(
@@ -211,9 +215,9 @@ module pmd_kbest
         .in_ped_shift  (link_ped_shift[coord+1]),
         .in_parents    (link_parents[coord+1]),
         .in_z          (link_z[coord+1]),
-        .row_re        (row_re),
-        .row_im        (row_im),
-        .pivot_sq      (pivot_sq),
+        .row_re        (level_row_re[coord]),
+        .row_im        (level_row_im[coord]),
+        .pivot_sq      (level_pivot_sq[coord]),
         .out_start     (link_start[coord]),
         .out_last      (link_last[coord]),
         .out_valid     (link_valid[coord]),
@@ -230,6 +234,9 @@ module pmd_kbest
         .out_ped_shift (link_ped_shift[coord]),
         .out_parents   (link_parents[coord]),
         .out_z         (link_z[coord]),
+        .out_row_re    (handed_row_re[coord]),
+        .out_row_im    (handed_row_im[coord]),
+        .out_pivot_sq  (handed_pivot_sq[coord]),
         .next_hdr_valid(link_next_valid[coord]),
         .next_ctx      (link_next_ctx[coord])
     );

@@ -61,6 +61,11 @@ module pmd_kbest_level
     output logic    [        K_W-1:0]             out_parents,
     output logic    [      DEPTH-1:0][KB_Z_W-1:0] out_z,
 
+    // Row handed on with the header, from the level of the imaginary part only
+    output logic signed [    KB_R_W-1:0] out_row_re  [NT_MAX],
+    output logic signed [    KB_R_W-1:0] out_row_im  [NT_MAX],
+    output logic        [PIVOT_SQ_W-1:0] out_pivot_sq,
+
     // Context of the next header, one cycle ahead of out_hdr_valid
     output logic             next_hdr_valid,
     output logic [CTX_W-1:0] next_ctx
@@ -79,7 +84,8 @@ module pmd_kbest_level
       (2 * INTERVAL_FAST);
   localparam int unsigned HDR_DEPTH = HDR_DEPTH_FAST > HDR_DEPTH_SLOW ? HDR_DEPTH_FAST :
       HDR_DEPTH_SLOW;
-  localparam int unsigned HDR_W = $clog2(HDR_DEPTH);
+  // Keep one index bit at depth one, where $clog2 gives zero
+  localparam int unsigned HDR_W = HDR_DEPTH > 1 ? $clog2(HDR_DEPTH) : 1;
 
   typedef struct packed {
     re_tag_t tag;
@@ -289,6 +295,62 @@ module pmd_kbest_level
       out_hdr_valid <= 1'b0;
     end else begin
       out_hdr_valid <= pop;
+    end
+  end
+
+  // Queue the row for the level of the real part of this layer
+  // That level keeps no store of its own. It captures the row with its first parent, one cycle
+  // after the pop, which is when a read of a store on the pop would have returned it.
+  if (COORD % 2 == 1) begin : g_hand_on
+    localparam int unsigned LAYER = COORD / 2;
+    localparam int unsigned ENTRIES = NT_MAX - LAYER;
+
+    typedef struct packed {
+      logic [ENTRIES-1:0][KB_R_W-1:0] re;
+      logic [ENTRIES-1:0][KB_R_W-1:0] im;
+      logic [PIVOT_SQ_W-1:0]          pivot_sq;
+    } row_t;
+
+    row_t row_in;
+    row_t row_queue[HDR_DEPTH];
+    row_t row_held;
+
+    always_comb begin
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        row_in.re[entry] = row_re[LAYER+entry];
+        row_in.im[entry] = row_im[LAYER+entry];
+      end
+      row_in.pivot_sq = pivot_sq;
+    end
+
+    always_ff @(posedge clk) begin
+      if (in_hdr_valid) begin
+        row_queue[write_index] <= row_in;
+      end
+      if (pop) begin
+        row_held <= row_queue[read_index];
+      end
+    end
+
+    // Unpack, with zeros left of the diagonal
+    always_comb begin
+      for (int k = 0; k < NT_MAX; k++) begin
+        out_row_re[k] = '0;
+        out_row_im[k] = '0;
+      end
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        out_row_re[LAYER+entry] = row_held.re[entry];
+        out_row_im[LAYER+entry] = row_held.im[entry];
+      end
+      out_pivot_sq = row_held.pivot_sq;
+    end
+  end else begin : g_no_hand_on
+    always_comb begin
+      for (int k = 0; k < NT_MAX; k++) begin
+        out_row_re[k] = '0;
+        out_row_im[k] = '0;
+      end
+      out_pivot_sq = '0;
     end
   end
 

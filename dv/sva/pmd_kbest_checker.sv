@@ -7,23 +7,24 @@ module pmd_kbest_checker
     parameter int unsigned ENGINE_W = 2,
     parameter int unsigned HDR_DEPTH = 8,
     parameter int unsigned LATENCY_FAST = KBEST_LEVEL_FAST,
-    parameter int unsigned LATENCY_SLOW = KBEST_LEVEL_SLOW
+    parameter int unsigned LATENCY_SLOW = KBEST_LEVEL_SLOW,
+    localparam int unsigned COUNT_W = (HDR_DEPTH > 1 ? $clog2(HDR_DEPTH) : 1) + 1
 ) (
-    input logic                       clk,
-    input logic                       rst_n,
-    input logic                       in_start      [LANES],
-    input logic                       in_hdr_valid,
-    input logic [          ROB_W-1:0] in_seq,
-    input logic                       in_slow,
-    input logic [       ENGINE_W-1:0] in_engine,
-    input logic                       out_start     [LANES],
-    input logic                       out_hdr_valid,
-    input logic [          ROB_W-1:0] out_seq,
-    input logic                       out_slow,
-    input logic [          CTX_W-1:0] out_ctx,
-    input logic [$clog2(HDR_DEPTH):0] queue_count,
-    input logic                       next_hdr_valid,
-    input logic [          CTX_W-1:0] next_ctx
+    input logic                clk,
+    input logic                rst_n,
+    input logic                in_start      [LANES],
+    input logic                in_hdr_valid,
+    input logic [   ROB_W-1:0] in_seq,
+    input logic                in_slow,
+    input logic [ENGINE_W-1:0] in_engine,
+    input logic                out_start     [LANES],
+    input logic                out_hdr_valid,
+    input logic [   ROB_W-1:0] out_seq,
+    input logic                out_slow,
+    input logic [   CTX_W-1:0] out_ctx,
+    input logic [ COUNT_W-1:0] queue_count,
+    input logic                next_hdr_valid,
+    input logic [   CTX_W-1:0] next_ctx
 );
 
   localparam int unsigned GAP_W = 6;
