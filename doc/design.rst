@@ -125,11 +125,10 @@ QRD handover buffer     12 / 56   32 x 42 (1,344)    flops                  flop
 (``pmd_qrd_step``)
 MVE filter store        1         128 x 144 (18,432) 16 x fakeregfile 32x46 10 x fakeregfile 128x64 One row of F per context
 (``pmd_mve``)                                                                                       and layer
-K-best row store of     2         32 x 159 (5,088),  4 x fakeregfile 32x46  7 and 6 x fakeregfile   One copy per real level,
-layer 0 (``pmd_kbest``)           32 x 143 (4,576)                          32x46                   read once per RE
-K-best row stores of    2 per     32 x 127, 95, 63,  flops                  layers 1 to 4: 6, 5, 5, Entries left of the
-layers 1 and up         layer     32 x 111, 79, 47                          4 and 6, 5, 4, 4 x      diagonal are not kept
-                                  (4,064 or fewer)                          fakeregfile 32x46,
+K-best row store of     1         32 x 159 (5,088)   4 x fakeregfile 32x46  7 x fakeregfile 32x46   One copy per layer, read
+layer 0 (``pmd_kbest``)                                                                             once per RE
+K-best row stores of    1 per     32 x 127, 95, 63   flops                  layers 1 to 4: 6, 5, 5, Entries left of the
+layers 1 and up         layer     (4,064 or fewer)                          4 x fakeregfile 32x46,  diagonal are not kept
                                                                             then flops
 LMMSE group store       1         32 x 206 (6,592)   5 x fakeregfile 32x46  9 x fakeregfile 32x46   Read once per RE
 (``pmd_lmmse_llr``)
@@ -142,25 +141,28 @@ RE issue context copy   1         32 x 18 (576)      flops                  flop
 (``pmd_re_issue``)                                                                                  control state
 ======================= ========= ================== ====================== ======================= ==========================
 
-The two K-best row stores of a layer differ in width. The level of the real part of the
-layer reads the imaginary part of the diagonal entry, but the level of the imaginary part
-does not, so its store leaves it out and is 16 bits narrower. The table gives the real
-level's width first.
+A layer's row store belongs to the first of its two levels, the level of the imaginary
+part. That level queues the row with the RE's header and registers it when it pops the
+header, so the level of the real part captures the row with its first parent, as it would
+from a store of its own. The queue and the register cost far fewer bits than a second
+store because the queue holds only the REs inside the level.
 
-The netlist that ``make elab`` writes for ``pmd_top_hs`` holds 75 macros: 8 in the RE
-buffer, 10 in the reorder buffer, 28 in the QRD, 16 in the MVE, 8 in the K-best levels
+The netlist that ``make elab`` writes for ``pmd_top_hs`` holds 71 macros: 8 in the RE
+buffer, 10 in the reorder buffer, 28 in the QRD, 16 in the MVE, 4 in the K-best levels
 and 5 in the LMMSE LLR unit.
 
 The K-best, list LLR and LMMSE LLR context stores are read one cycle ahead of use, so
-the registered read of the wrapper adds no latency. A K-best level reads its row when the level above pops the header of
-the next RE (``next_hdr_valid``, ``next_ctx``), and the root level reads on acceptance.
-The last level passes the same look-ahead to the list LLR unit on ``pmd_kbest_list_if``.
-The LMMSE LLR unit reads the group word when it accepts an RE, and carries each layer's
-scale and shift and the group's labels down its pipeline with the layer. A store word
-holds until its next read, which can come only after the last use of the word, because
-a level takes one header at a time and the LMMSE unit one RE per layer walk. A context
-is written only by its broadcasts, before any of its REs is issued, so a read never meets
-a write of the same context.
+the registered read of the wrapper adds no latency. The first level of a layer reads its
+row when the level above pops the header of the next RE (``next_hdr_valid``,
+``next_ctx``), and the root level reads on acceptance. The last level passes the same
+look-ahead to the list LLR unit on ``pmd_kbest_list_if``. The LMMSE LLR unit reads the
+group word when it accepts an RE, and carries each layer's scale and shift and the group's
+labels down its pipeline with the layer. A store word holds until its next read, which can
+come only after the last use of the word, because a level takes one header at a time and
+the LMMSE unit one RE per layer walk. A context is written only by its broadcasts, before
+any of its REs is issued and after the last of them has left, so a read never meets a
+write of the same context. This also keeps the row that the first level of a layer reads
+valid until the second level takes it.
 
 Group contexts
 --------------
@@ -277,7 +279,7 @@ flops, as registers or as arrays of 4,096 bits or fewer, with its adder bits, mu
 and macros. The README gives both tables for both tops. In the handset the K-best unit
 takes 60 % of the area and the QRD 19 %, and in the CPE the K-best unit takes 41 % and the
 QRD 37 % (before the area cuts listed below). By bits in flops after the cuts, the K-best
-unit holds 61 % of the handset and 40 % of the CPE, and the QRD 21 % and 39 %. R
+unit holds 61 % of the handset and 40 % of the CPE, and the QRD 22 % and 39 %. R
 inversion comes next in both, and every other unit is at 5 % of the area or below.
 
 The K-best levels cost the most because every level keeps a whole K-best list per
@@ -285,7 +287,7 @@ sorter engine. In the handset a level has four engines. An engine holds a head f
 parent that its level can have, with the parent's next child (54 bits), a row with the
 six children of the parent that are still to be merged (138 bits) and the parent's path.
 A level can have 16 parents, except the first level, which has one, and the second, which
-has at most eight. The 32 engines of the handset hold 87,664 bits, 36 % of all bits in
+has at most eight. The 32 engines of the handset hold 87,664 bits, 37 % of all bits in
 flops. The engine count follows from the RE interval, because an engine is busy for 2K
 cycles per RE, and every engine from the third level on is sized for K of 16, because the
 slow class uses all four. The two expanders of a level add about 4,600 bits of pipeline.
@@ -302,9 +304,9 @@ Where area is spent without a throughput reason
 The K-best unit kept state that no throughput figure needs, and the table lists what has
 been cut there. Each figure is the change in the K-best unit's bits in flops (registers and
 arrays) that ``make unit-bits SYNTH_TOP=pmd_top_hs`` measured across that cut alone. The
-cuts after the first two took the handset's K-best unit from 181,425 to 148,394 bits, and
-the CPE's from 206,365 to 175,347 bits and from 54 to 52 macros (``make unit-bits
-SYNTH_TOP=pmd_top_cpe``). Latency, throughput and LLRs did not change.
+cuts after the first two took the handset's K-best unit from 181,425 to 143,236 bits and
+from 8 to 4 macros, and the CPE's from 206,365 to 173,121 bits and from 54 to 27 macros
+(``make unit-bits SYNTH_TOP=pmd_top_cpe``). Latency, throughput and LLRs did not change.
 
 ======================= ======================================================= ========
 Storage                 What was cut                                            Handset
@@ -324,7 +326,8 @@ Expander RE settings    Modulation, PED shift, list sizes and pivots, carried   
 Zero-layer mask         The copy from before the permutation. The mask is now   128
                         permuted in place when the parameters arrive.
 Row stores              Imaginary part of the diagonal in the store of the      1,584
-                        level of the imaginary part, which never reads it
+                        level of the imaginary part, which does not read it.
+                        The second row store cut below puts it back.
 Level output registers  Received values that are still zero, and those of the   880
                         last level, which passes none on
 Last level header       Search settings that only a level below would read      252
@@ -337,6 +340,12 @@ Sorter heads and rows   Heads and child rows for 16 parents in every engine.    
                         eight.
 Header queue depth      Eight entries in the handset and four in the CPE, where 2,856
                         at most five and three REs are inside a level
+Second row store        The store of the level of the real part of each layer.  5,158
+                        The level of the imaginary part hands its row on
+                        through its header queue, and its store keeps the
+                        imaginary part of the diagonal again. This also
+                        removes 4 macros in the handset and 25 in the CPE,
+                        where the K-best bits in flops fall by 2,226.
 ======================= ======================================================= ========
 
 Two other units had such state, and it has been cut as well:
@@ -365,15 +374,10 @@ Two other units had such state, and it has been cut as well:
   BUS_ERROR record code, the wait for pending status and the last-beat flags (8 bits),
   and ``pmd_normalize`` keeps its read-error bit, which the handset never needs.
 
-These are still open:
-
-* The two levels of a layer keep separate copies of the layer's row, 32 words each. The
-  level of the imaginary part could hand the row on through its header queue, which has
-  five entries in the handset, if its store kept the imaginary part of the diagonal again.
-* Modulation and layer count are kept per context in the K-best unit, the list LLR unit,
-  the LMMSE LLR unit and the packer, each as its own 32-entry copy of the
-  ``pmd_grp_info_if`` broadcast. These copies are small (about 1,000 bits together), but
-  the RE tag could carry the few bits that the RE path needs.
+One item is still open. Modulation and layer count are kept per context in the K-best
+unit, the list LLR unit, the LMMSE LLR unit and the packer, each as its own 32-entry copy
+of the ``pmd_grp_info_if`` broadcast. These copies are small (about 1,000 bits together),
+but the RE tag could carry the few bits that the RE path needs.
 
 CPE DMA read side
 -----------------

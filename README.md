@@ -162,7 +162,8 @@ with the default speed script was still mapping after 1 hour 50 minutes (known i
 Slack is for the slow corner, on data pins, before placement and with ideal clocks. Both
 runs were made on the RTL as it stood before the area cuts that `doc/design.rst` lists
 (Where area is spent without a throughput reason), which took the handset's bits in flops
-from 275,061 to 241,523 and the CPE's from 465,302 to 433,853.
+from 275,061 to 236,363 and the CPE's from 465,302 to 431,625, and the macros from 75
+to 71 and from 215 to 188.
 
 | Top | Cells | Area (um^2) | Macros | Worst setup slack | Run time, peak memory | Measured by |
 | --- | ---: | ---: | ---: | --- | --- | --- |
@@ -198,20 +199,20 @@ share is of all bits in flops.
 
 | Unit | Handset bits in flops | Adder bits | Multipliers | Macros | Share | CPE bits in flops | Adder bits | Multipliers | Macros | Share |
 | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: |
-| `pmd_kbest` | 148,394 | 43,898 | 80 | 8 | 61.4 % | 175,347 | 48,969 | 192 | 52 | 40.4 % |
-| `pmd_qrd` | 51,300 | 28,075 | 47 | 28 | 21.2 % | 169,298 | 69,818 | 111 | 104 | 39.0 % |
-| `pmd_rinv` | 10,749 | 2,167 | 33 | 0 | 4.5 % | 27,500 | 3,395 | 33 | 0 | 6.3 % |
+| `pmd_kbest` | 143,236 | 43,898 | 80 | 4 | 60.6 % | 173,121 | 48,969 | 192 | 27 | 40.1 % |
+| `pmd_qrd` | 51,300 | 28,075 | 47 | 28 | 21.7 % | 169,298 | 69,818 | 111 | 104 | 39.2 % |
+| `pmd_rinv` | 10,749 | 2,167 | 33 | 0 | 4.5 % | 27,500 | 3,395 | 33 | 0 | 6.4 % |
 | `pmd_list_llr` | 7,165 | 3,932 | 6 | 0 | 3.0 % | 8,664 | 6,189 | 6 | 0 | 2.0 % |
-| `pmd_pack` | 7,141 | 816 | 16 | 10 | 3.0 % | 10,055 | 1,156 | 16 | 18 | 2.3 % |
+| `pmd_pack` | 7,139 | 816 | 16 | 10 | 3.0 % | 10,053 | 1,156 | 16 | 18 | 2.3 % |
 | `pmd_lmmse_llr` | 3,809 | 1,882 | 16 | 5 | 1.6 % | 4,524 | 1,883 | 16 | 9 | 1.0 % |
 | `pmd_mve` | 3,323 | 778 | 16 | 16 | 1.4 % | 7,376 | 1,548 | 32 | 10 | 1.7 % |
-| `pmd_ingest` | 3,204 | 687 | 17 | 0 | 1.3 % | 6,900 | 965 | 25 | 0 | 1.6 % |
+| `pmd_ingest` | 3,204 | 687 | 17 | 0 | 1.4 % | 6,900 | 965 | 25 | 0 | 1.6 % |
 | `pmd_select` | 2,463 | 17 | 0 | 0 | 1.0 % | 9,407 | 17 | 0 | 0 | 2.2 % |
 | `pmd_regs` | 1,664 | 604 | 0 | 0 | 0.7 % | 1,749 | 604 | 0 | 0 | 0.4 % |
 | `pmd_job_queue` | 1,252 | 82 | 0 | 0 | 0.5 % | 1,252 | 82 | 0 | 0 | 0.3 % |
 | `pmd_re_issue` | 1,059 | 307 | 0 | 8 | 0.4 % | 1,441 | 565 | 0 | 16 | 0.3 % |
 | `pmd_dma` |  |  |  |  |  | 10,340 | 879 | 8 | 4 | 2.4 % |
-| Whole top | 241,523 | 83,245 | 231 | 75 | 100 % | 433,853 | 136,070 | 439 | 213 | 100 % |
+| Whole top | 236,363 | 83,245 | 231 | 71 | 100 % | 431,625 | 136,070 | 439 | 188 | 100 % |
 
 `doc/design.rst` (Area by unit) explains the largest items and lists the area that no
 throughput figure needs.
@@ -250,8 +251,8 @@ The test suite passes with these items open. Each has its reason.
 4. Area is far above the review's estimate. The handset synthesizes to 327,285 um^2 and
    the CPE to 524,879 um^2, and 61 % of the handset's bits in flops are in the K-best
    levels (see the full-top results). Of the area that `doc/design.rst` lists as having
-   no throughput reason, the second row store of each K-best layer and the per-unit copies
-   of modulation and layer count are still open.
+   no throughput reason, the per-unit copies of modulation and layer count are still
+   open.
 5. `make synth` keeps the units as modules so that it can report each unit's cells and
    area, and constants do not cross a kept module boundary. The handset's ingest, packer
    and register file leave out their DMA logic by parameter, but the job queue keeps its
