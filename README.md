@@ -307,3 +307,15 @@ The test suite passes with these items open. Each has its reason.
     in simulation by `pmd_axi_checker` and the CPE port monitor, and not proved. The DMA
     proofs start in reset and stay out of it, so a reset in mid-traffic is covered by
     simulation only.
+16. Some paths meet timing before placement only because their wide nets are not yet
+    buffered, and no full top has been placed. A reading of the RTL for such paths found
+    these, most at risk first. The R inversion's filter state decides its input ready
+    through three pipeline stages, and the selector passes that ready on to the enables
+    of about 30,000 register bits in the two units. The R inversion's parameter valid is
+    a decode of the same state and enables the context stores of six units, the write
+    ports of the K-best row stores among them. The K-best clock-gate enable is an OR of
+    seven signals from six units, two of them launched on the gated clock. In the packer,
+    the fetch of the next reorder-buffer entry depends on a 32-context lookup, the abort
+    bits and the drain arithmetic before it reaches the read enables of the buffer's
+    macros. Each can be cut with a registered ready or enable at a cost of about one
+    cycle per group or per RE read, which the intervals allow, but none has been changed.
