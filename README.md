@@ -135,6 +135,7 @@ and have not been rerun.
 | `pmd_ram_1r1w`, 512 x 64 on four fakeregfile 128x64 | 518 | +1,346 ps | `make synth SYNTH_TOP=pmd_ram_1r1w SYNTH_PARAMS="DEPTH 512 WIDTH 64"` |
 | `pmd_ram_1r1w`, 32 x 159 on four fakeregfile 32x46 | 6 | +1,429 ps | `make synth SYNTH_TOP=pmd_ram_1r1w SYNTH_PARAMS="DEPTH 32 WIDTH 159"` |
 | `pmd_dma` (CPE), through `syn/pmd_dma_syn.sv` | 52,839 and 4 fakeregfile 64x64, 8,437 um^2 | +464 ps | `make synth SYNTH_TOP=pmd_dma_syn` |
+| `pmd_re_issue` (handset), through `syn/pmd_re_issue_syn.sv` | 6,895 and 8 fakeregfile 128x64, 3,111 um^2 | +1,135 ps | `make synth SYNTH_TOP=pmd_re_issue_syn` |
 
 Layout through the stock flow, with the same configuration and constraints:
 
@@ -143,6 +144,7 @@ Layout through the stock flow, with the same configuration and constraints:
 | `pmd_select` (handset) | 10k | 0, no unrouted net | +603 / +831 ps | +30 / +52 ps | `make pnr SYNTH_TOP=pmd_select_tb CORE_UTILIZATION=30` |
 | `pmd_regs` and `pmd_job_queue` (handset) | 11.8k | 0, no unrouted net | +151 / +578 ps | +37 / +39 ps | `make pnr SYNTH_TOP=pmd_job_queue_tb CORE_UTILIZATION=30` |
 | `pmd_ram_1r1w`, 256 x 128 on four fakeregfile 128x64 | 1.4k and 4 macros | 0, no unrouted net | +1,071 / +1,314 ps | +8.5 / +28 ps | `make pnr SYNTH_TOP=pmd_ram_1r1w SYNTH_PARAMS="DEPTH 256 WIDTH 128" SYNTH_NAME=pmd_ram_1r1w_macro` |
+| `pmd_re_issue` (handset), RE buffer on eight fakeregfile 128x64 | 6.9k and 8 macros | 0, no unrouted net | +996 / +1,364 ps | +54.5 / +8.6 ps | `make pnr SYNTH_TOP=pmd_re_issue_syn CORE_UTILIZATION=20` |
 
 Each run names the unit's sources and its test wrapper in `SYNTH_FILES`, as the unit's
 test lists them. `pmd_dma` has interface ports, so it is synthesized through a flat-port
@@ -152,6 +154,22 @@ they use. Note that slang can take `pmd_dma` itself as the top
 parameters, so the LLR stream's `tuser` shrinks to one bit and logic is lost. The test
 wrappers have wide flat ports, so the pin count sets the die size. The full design is far
 above 40,000 cells and is laid out unit by unit.
+
+`pmd_re_issue` is synthesized and laid out the same way, through `syn/pmd_re_issue_syn.sv`
+with the handset's parameters, and both of its runs name these files:
+
+```
+make pnr SYNTH_TOP=pmd_re_issue_syn CORE_UTILIZATION=20 SYNTH_FILES="rtl/pmd_pkg.sv \
+  rtl/pmd_rebuf_if.sv rtl/pmd_grp_info_if.sv rtl/pmd_grp_param_if.sv rtl/pmd_release_if.sv \
+  rtl/pmd_abort_if.sv rtl/pmd_re_if.sv rtl/pmd_ram_1r1w_tile.sv rtl/pmd_ram_1r1w.sv \
+  rtl/pmd_re_issue.sv syn/pmd_re_issue_syn.sv"
+```
+
+The wrapper leaves undriven the interface members that the RE issue never reads, so
+Verilator `-Wall` needs the waiver file `syn/pmd_re_issue_syn.vlt` on its command line.
+`make lint` checks the shipped builds only, not the wrappers in `syn/`. At 20 %
+utilization the layout took about an hour, 45 minutes of it in detailed routing, and the
+router peaked at 4.6 GB.
 
 ### Full tops
 
@@ -237,11 +255,13 @@ The test suite passes with these items open. Each has its reason.
    default speed script was still in ABC after 1 hour 50 minutes, and both runs predate
    this release's area cuts. The CPE run needs `CORNERS=WC`, because its timing step with
    both corners ran out of memory under an 11 GB limit on virtual memory.
-2. Layout: only `pmd_select`, the register file with the job queue and one RAM wrapper on
-   four macros have been laid out. `make pnr` of `pmd_lmmse_llr_tb` reached detailed
-   routing and was killed when the machine ran out of memory while other builds ran. No
-   unit with macros and logic together has been placed, and the gate-level simulation of
-   a routed netlist has not been run.
+2. Layout: only `pmd_select`, the register file with the job queue, one RAM wrapper on
+   four macros and `pmd_re_issue` with the eight macros of its RE buffer have been laid
+   out. The RE issue is the only unit with macros and logic together that has been
+   routed. `make pnr` of `pmd_lmmse_llr_tb` reached detailed routing and was killed when
+   the machine ran out of memory while other builds ran. The other units with macros
+   (`pmd_qrd`, `pmd_kbest`, `pmd_mve`, `pmd_pack` and `pmd_lmmse_llr`) have not been laid
+   out, and the gate-level simulation of a routed netlist has not been run.
 3. Arrays above 4,096 bits are on the ASAP7 fakeram and fakeregfile macros, but the
    packer's group fields, the RE issue's context copy and the narrower K-best row stores
    stay in flops because each is 4,096 bits or fewer (see the storage table in
