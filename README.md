@@ -262,7 +262,13 @@ The test suite passes with these items open. Each has its reason.
    routed. `make pnr` of `pmd_lmmse_llr_tb` reached detailed routing and was killed when
    the machine ran out of memory while other builds ran. The other units with macros
    (`pmd_qrd`, `pmd_kbest`, `pmd_mve`, `pmd_pack` and `pmd_lmmse_llr`) have not been laid
-   out, and the gate-level simulation of a routed netlist has not been run.
+   out, and the gate-level simulation of a routed netlist has not been run. A layout of
+   one QRD row store alone (`make pnr SYNTH_TOP=pmd_ram_1r1w SYNTH_PARAMS="DEPTH 32 WIDTH
+   579" SYNTH_NAME=pmd_ram_1r1w_rows CORE_UTILIZATION=15`, 13 fakeregfile 32x46) stopped
+   in clock-tree synthesis. Its write data come straight from the input ports, which
+   miss hold at the macro pins by up to 293 ps after the clock tree, and the hold repair
+   reached the flow's buffer limit. At 40 % utilization the macro placer found no room
+   for the 13 macros.
 3. Arrays above 4,096 bits are on the ASAP7 fakeram and fakeregfile macros, but the
    packer's group fields, the RE issue's context copy and the narrower K-best row stores
    stay in flops because each is 4,096 bits or fewer (see Storage in the
