@@ -1,5 +1,6 @@
 """Verilator build and cocotb run helper."""
 
+import hashlib
 import os
 import sys
 import zlib
@@ -165,6 +166,11 @@ def run(
         cases = testcase if isinstance(testcase, (list, tuple)) else [testcase or "all"]
         run_name = "-".join(str(case) for case in cases)
         run_name = "".join(char if char.isalnum() or char in "-_" else "_" for char in run_name)
+        # Keep the file name within the file system's 255-byte limit, because Verilator
+        # cannot write a longer one and then hangs at the end of the run
+        if len(run_name) > 80:
+            digest = hashlib.sha1(run_name.encode()).hexdigest()[:12]
+            run_name = f"{run_name[:60]}-{digest}"
         run_plusargs.append(f"+verilator+coverage+file+{build_dir / f'coverage_{run_name}.dat'}")
     run_plusargs += list(plusargs)
 
