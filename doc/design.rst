@@ -284,10 +284,11 @@ Area by unit
 synthesized hierarchy, and ``make unit-bits`` counts the bits that each unit keeps in
 flops, as registers or as arrays of 4,096 bits or fewer, with its adder bits, multipliers
 and macros. The README gives both tables for both tops. In the handset the K-best unit
-takes 60 % of the area and the QRD 19 %, and in the CPE the K-best unit takes 41 % and the
-QRD 37 % (before the area cuts listed below). By bits in flops after the cuts, the K-best
-unit holds 61 % of the handset and 40 % of the CPE, and the QRD 22 % and 39 %. R
-inversion comes next in both, and every other unit is at 5 % of the area or below.
+takes 57 % of the area and the QRD 20 %, and in the CPE the K-best unit takes 40 % and the
+QRD 38 %. These runs predate the last cut listed below, the row that each K-best layer
+hands on. By bits in flops after every cut, the K-best unit holds 61 % of the handset and
+40 % of the CPE, and the QRD 22 % and 39 %. R inversion comes next in both, and every
+other unit is at 6 % of the area or below.
 
 The K-best levels cost the most because every level keeps a whole K-best list per
 sorter engine. In the handset a level has four engines. An engine holds a head for each

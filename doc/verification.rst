@@ -601,9 +601,9 @@ checked against a target.
 ================================================ ============ ============================
 Measure                                          Result       Run
 ================================================ ============ ============================
-Lines of ``rtl/``                                91.3 %       ``make coverage``
-Branches of ``rtl/``                             91.7 %       ``make coverage``
-Checker cover points hit, counted per build      190 of 277   ``make coverage``
+Lines of ``rtl/``                                91.9 %       ``make coverage``
+Branches of ``rtl/``                             92.0 %       ``make coverage``
+Checker cover points hit, counted per build      200 of 277   ``make coverage``
 ================================================ ============ ============================
 
 Lines and branches are also counted per instance. Functions that run only at elaboration,

@@ -118,7 +118,7 @@ Each figure names the command that measured it. Targets are the requirements'.
 | DMA read side, cycles per 8-layer 2-RB group at read latency 64 / 128 | 192 | 97 / 124 | `make test` (`test_dma_read[sustained_rate]`) |
 | Job queue neither loses nor duplicates a completion | proof | proved (k-induction) | `make formal` |
 | DMA write engine retires every group once and in order, read engine routes every beat to its stream | proof | proved (k-induction) | `make formal` |
-| Line and branch coverage of `rtl/` | 90 % | 91.3 % lines, 91.7 % branches | `make coverage` |
+| Line and branch coverage of `rtl/` | 90 % | 91.9 % lines, 92.0 % branches | `make coverage` |
 | Mutants killed or proved equivalent, 38 rows (32 core, 6 DMA) | at most 2 waived | 31 killed, 6 proved, 1 waived | `make mutants` |
 
 Synthesis of single units through their test wrappers, before placement, at the slow
@@ -177,16 +177,21 @@ router peaked at 4.6 GB.
 writes the cells, area and macros of each unit to `unit_area.txt` in its build folder. The
 full tops are mapped with the flow's ABC area script (`ABC_AREA=1`), because a handset run
 with the default speed script was still mapping after 1 hour 50 minutes (known issue 1).
-Slack is for the slow corner, on data pins, before placement and with ideal clocks. Both
-runs were made on the RTL as it stood before the area cuts that `doc/design.rst` lists
-(Where area is spent without a throughput reason), which took the handset's bits in flops
-from 275,061 to 236,363 and the CPE's from 465,302 to 431,625, and the macros from 75
-to 71 and from 215 to 188.
+Slack is for the slow corner, on data pins, before placement and with ideal clocks, and
+the worst path of both tops is the APB read data, from input to output. Both runs were
+made on the RTL in which the QRD reads a finished group only into an empty output
+register (Latencies and intervals in the microarchitecture document). The K-best row
+hand-on that came after them took the CPE from 213 to 188 macros and the handset from 75
+to 71, and it has been measured by `make unit-bits` only.
 
 | Top | Cells | Area (um^2) | Macros | Worst setup slack | Run time, peak memory | Measured by |
 | --- | ---: | ---: | ---: | --- | --- | --- |
-| `pmd_top_hs` | 2,560,582 | 327,285 | 75 | +420.7 ps (APB read data, input to output) | 1 h 48 min, 10.2 GB | `make synth SYNTH_TOP=pmd_top_hs ABC_AREA=1` |
-| `pmd_top_cpe` | 3,947,865 | 524,879 | 215 | -701.8 ps (QRD output valid, known issue 1) | 2 h 26 min, 12.4 GB | `make synth SYNTH_TOP=pmd_top_cpe ABC_AREA=1 CORNERS=WC` |
+| `pmd_top_hs` | 2,419,383 | 306,739 | 75 | +480.4 ps | 1 h 53 min, 9.6 GB | `make synth SYNTH_TOP=pmd_top_hs ABC_AREA=1` |
+| `pmd_top_cpe` | 3,848,234 | 510,294 | 213 | +412.9 ps | 2 h 43 min, 12.1 GB | `make synth SYNTH_TOP=pmd_top_cpe ABC_AREA=1 CORNERS=WC` |
+
+The handset run also timed the fast corner, where the worst hold slack is -2.0 ps into
+the data pin of an LMMSE LLR store macro, before any clock tree or hold repair. The CPE
+run times the slow corner only (known issue 1).
 
 Cells and area per unit of the same runs, from the synthesized hierarchy. The DMA row
 adds up its kept modules. The share is of the top's area, and the rest of the area is
@@ -194,20 +199,20 @@ the glue logic of the tops and the core.
 
 | Unit | Handset cells | Area (um^2) | Macros | Share | CPE cells | Area (um^2) | Macros | Share |
 | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: |
-| `pmd_kbest` | 1,550,045 | 196,316 | 8 | 60.0 % | 1,673,133 | 217,442 | 54 | 41.4 % |
-| `pmd_qrd` | 467,660 | 61,648 | 28 | 18.8 % | 1,434,872 | 192,050 | 104 | 36.6 % |
-| `pmd_rinv` | 153,449 | 17,768 | 0 | 5.4 % | 213,848 | 26,908 | 0 | 5.1 % |
-| `pmd_mve` | 87,217 | 11,278 | 16 | 3.4 % | 177,779 | 23,263 | 10 | 4.4 % |
-| `pmd_list_llr` | 82,321 | 9,757 | 0 | 3.0 % | 91,806 | 10,930 | 0 | 2.1 % |
-| `pmd_pack` | 65,717 | 9,291 | 10 | 2.8 % | 79,225 | 11,950 | 18 | 2.3 % |
-| `pmd_lmmse_llr` | 77,487 | 9,223 | 5 | 2.8 % | 80,651 | 10,049 | 9 | 1.9 % |
-| `pmd_ingest` | 46,115 | 5,452 | 0 | 1.7 % | 79,089 | 9,753 | 0 | 1.9 % |
-| `pmd_re_issue` | 7,071 | 3,142 | 8 | 1.0 % | 10,130 | 5,736 | 16 | 1.1 % |
+| `pmd_kbest` | 1,396,280 | 174,651 | 8 | 56.9 % | 1,572,204 | 202,662 | 52 | 39.7 % |
+| `pmd_qrd` | 476,996 | 62,543 | 28 | 20.4 % | 1,430,975 | 191,773 | 104 | 37.6 % |
+| `pmd_rinv` | 155,072 | 17,918 | 0 | 5.8 % | 213,904 | 26,927 | 0 | 5.3 % |
+| `pmd_mve` | 87,217 | 11,278 | 16 | 3.7 % | 182,138 | 23,660 | 10 | 4.6 % |
+| `pmd_list_llr` | 82,893 | 9,810 | 0 | 3.2 % | 91,440 | 10,862 | 0 | 2.1 % |
+| `pmd_pack` | 65,490 | 9,256 | 10 | 3.0 % | 79,525 | 12,012 | 18 | 2.4 % |
+| `pmd_lmmse_llr` | 78,390 | 9,266 | 5 | 3.0 % | 81,308 | 10,072 | 9 | 2.0 % |
+| `pmd_ingest` | 46,141 | 5,450 | 0 | 1.8 % | 79,338 | 9,795 | 0 | 1.9 % |
+| `pmd_re_issue` | 7,071 | 3,142 | 8 | 1.0 % | 10,183 | 5,736 | 16 | 1.1 % |
 | `pmd_select` | 9,484 | 1,515 | 0 | 0.5 % | 33,699 | 5,536 | 0 | 1.1 % |
-| `pmd_regs` | 11,174 | 1,491 | 0 | 0.5 % | 12,922 | 1,652 | 0 | 0.3 % |
-| `pmd_job_queue` | 2,834 | 403 | 0 | 0.1 % | 5,413 | 881 | 0 | 0.2 % |
-| `pmd_dma` |  |  |  |  | 54,654 | 8,633 | 4 | 1.6 % |
-| Whole top | 2,560,582 | 327,285 | 75 | 100 % | 3,947,865 | 524,879 | 215 | 100 % |
+| `pmd_regs` | 11,507 | 1,506 | 0 | 0.5 % | 12,633 | 1,639 | 0 | 0.3 % |
+| `pmd_job_queue` | 2,834 | 403 | 0 | 0.1 % | 5,464 | 885 | 0 | 0.2 % |
+| `pmd_dma` |  |  |  |  | 54,779 | 8,638 | 4 | 1.7 % |
+| Whole top | 2,419,383 | 306,739 | 75 | 100 % | 3,848,234 | 510,294 | 213 | 100 % |
 
 The bits that each unit keeps, measured by `make unit-bits SYNTH_TOP=pmd_top_hs` and
 `make unit-bits SYNTH_TOP=pmd_top_cpe` on the elaborated netlist that synthesis starts
@@ -239,23 +244,15 @@ throughput figure needs.
 
 The test suite passes with these items open. Each has its reason.
 
-1. The CPE top fails setup by 701.8 ps at the slow corner before placement
-   (`make synth SYNTH_TOP=pmd_top_cpe ABC_AREA=1 CORNERS=WC`). The worst path starts at
-   the filter state of the R inversion, passes its input ready and the selector, and
-   reaches the QRD's output handshake, where the ready decides the read enable of the
-   row stores of all eight column steps and of the output registers. Most of the delay is
-   that enable net, unbuffered in the netlist (1,164 ps in one buffer), and the load on
-   the start flop (648 ps). In the handset, whose QRD is smaller, every path has at least
-   +420.7 ps. It has not been fixed: the fix is a registered stage at the QRD output, so
-   that the ready from the R inversion no longer reaches the read enable in the same
-   cycle, and a CPE synthesis to check it takes about 2.5 hours. 113 endpoints fail, with
-   a total negative slack of 44.5 ns, and the worst 40 of them, which were listed from the
-   same netlist, all start at that flop and end in the QRD's output registers or the read
-   enables of its row-store macros (-367.8 ps). Both
-   full tops were mapped with the flow's ABC area script, because a handset run with the
-   default speed script was still in ABC after 1 hour 50 minutes, and both runs predate
-   this release's area cuts. The CPE run needs `CORNERS=WC`, because its timing step with
-   both corners ran out of memory under an 11 GB limit on virtual memory.
+1. Both full tops meet setup before placement, but only with the flow's ABC area script
+   (`ABC_AREA=1`), because a handset run with the default speed script was still in ABC
+   after 1 hour 50 minutes. The first CPE synthesis failed setup by 701.8 ps: the R
+   inversion's input ready passed through the selector into the QRD's output handshake,
+   where it chose the read enable of all 104 row-store macros (design review finding
+   AR4). The QRD now reads a group only into an empty output register, and the rerun
+   has +412.9 ps. The CPE run needs `CORNERS=WC`, because its timing step with both
+   corners ran out of memory under an 11 GB limit on virtual memory, so its hold at the
+   fast corner has not been timed. Neither top has been placed (known issues 2 and 16).
 2. Layout: only `pmd_select`, the register file with the job queue, one RAM wrapper on
    four macros and `pmd_re_issue` with the eight macros of its RE buffer have been laid
    out. The RE issue is the only unit with macros and logic together that has been
@@ -275,8 +272,8 @@ The test suite passes with these items open. Each has its reason.
    microarchitecture document). The macro models in `dv/macros` return the old word when
    a read meets a write of the same word, a case that the macros' Liberty views do not
    define.
-4. Area is far above the review's estimate. The handset synthesizes to 327,285 um^2 and
-   the CPE to 524,879 um^2, and 61 % of the handset's bits in flops are in the K-best
+4. Area is far above the review's estimate. The handset synthesizes to 306,739 um^2 and
+   the CPE to 510,294 um^2, and 61 % of the handset's bits in flops are in the K-best
    levels (see the full-top results). Of the area that the microarchitecture document
    lists as having no throughput reason, the per-unit copies of modulation and layer
    count are still open.
@@ -288,7 +285,7 @@ The test suite passes with these items open. Each has its reason.
    queue's checker, formal harness and unit test drive these inputs in the handset
    configuration too, so cutting them there needs the same parameter in all three.
 6. The checkers' cover points are reported by `make coverage` but not checked against a
-   target. 190 of 277 were hit, counted per checker instance and build. Eight write bursts
+   target. 200 of 277 were hit, counted per checker instance and build. Eight write bursts
    in flight on the AXI master and a fault in both queues of the DMA fault merge are
    reached by `test_top_cpe[write_bursts_full]` and `test_top_cpe[fault_merge_both_sides]`,
    which also check the checkers' own counts. The QRD holding a group in every one of its
