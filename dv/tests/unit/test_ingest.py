@@ -1246,6 +1246,20 @@ async def context_and_credit_limits(dut):
     assert peak == RE_BUF_DEPTH, f"RE buffer peaked at {peak} slots"
 
 
+async def _abort_in_re_payload(dut, bench, slot, label):
+    """Abort a slot once ingest is a few beats into the RE payload of group 0; return the cycle."""
+    ingest = dut.u_ingest
+    while not (int(ingest.group_open.value) and int(ingest.re_state.value) == 1
+               and int(ingest.re_beat.value) >= 3):
+        await bench.step()
+        assert bench.cycle < 20000, f"{label}: group 0 never opened"
+    dut.job_abort_valid.value = 1
+    dut.job_abort_slot.value = slot
+    await bench.step()
+    dut.job_abort_valid.value = 0
+    return bench.cycle
+
+
 async def _abort_with_flush(dut, bench, rng, build, release_delay, label):
     """Abort a job inside its first RE packet while the DMA still sends what it had begun."""
     aborted_traffic = Traffic(build, rng)
@@ -1265,18 +1279,7 @@ async def _abort_with_flush(dut, bench, rng, build, release_delay, label):
     bench.jobs = [aborted, after]
     bench.channel.load(aborted_traffic.streams[CHANNEL])
     bench.res.load(aborted_traffic.streams[RE])
-    ingest = dut.u_ingest
-
-    # Abort once ingest is a few beats into the RE payload of group 0
-    while not (int(ingest.group_open.value) and int(ingest.re_state.value) == 1
-               and int(ingest.re_beat.value) >= 3):
-        await bench.step()
-        assert bench.cycle < 20000, f"{label}: group 0 never opened"
-    dut.job_abort_valid.value = 1
-    dut.job_abort_slot.value = aborted.slot
-    await bench.step()
-    abort_cycle = bench.cycle
-    dut.job_abort_valid.value = 0
+    abort_cycle = await _abort_in_re_payload(dut, bench, aborted.slot, label)
     dut.flush_busy.value = 1
     left = len(bench.channel.beats) + len(bench.res.beats)
     dut._log.info("%s: abort at cycle %d with %d beats of the job still to send", label,
@@ -1447,18 +1450,7 @@ async def abort_without_flush(dut):
     bench.jobs = [aborted, after]
     bench.channel.load(aborted_traffic.streams[CHANNEL])
     bench.res.load(aborted_traffic.streams[RE])
-    ingest = dut.u_ingest
-
-    # Abort once ingest is a few beats into the RE payload of group 0
-    while not (int(ingest.group_open.value) and int(ingest.re_state.value) == 1
-               and int(ingest.re_beat.value) >= 3):
-        await bench.step()
-        assert bench.cycle < 20000, f"{label}: group 0 never opened"
-    dut.job_abort_valid.value = 1
-    dut.job_abort_slot.value = aborted.slot
-    await bench.step()
-    abort_cycle = bench.cycle
-    dut.job_abort_valid.value = 0
+    abort_cycle = await _abort_in_re_payload(dut, bench, aborted.slot, label)
     re_left = len(bench.res.beats)
     dut._log.info("%s: abort at cycle %d with %d RE beats of group 0 still to send", label,
                   abort_cycle, re_left)
