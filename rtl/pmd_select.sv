@@ -110,9 +110,11 @@ module pmd_select
     log_min = min_tree[LEVELS][0];
   end
 
-  // Handshakes
-  assign out_ready    = !out_valid || out.ready;
-  assign metric_ready = !metric_valid || out_ready;
+  // Take a group only into an empty stage
+  // Each ready comes from its own stage alone, so the R inversion's ready stops here and never
+  // reaches the QRD's output register. A group moves at most every other cycle per stage.
+  assign metric_ready = !metric_valid;
+  assign out_ready    = !out_valid;
   assign in.ready     = metric_ready;
 
   always_ff @(posedge clk) begin
@@ -120,11 +122,15 @@ module pmd_select
       metric_valid <= 1'b0;
       out_valid    <= 1'b0;
     end else begin
-      if (metric_ready) begin
-        metric_valid <= in.valid;
+      if (in.valid && metric_ready) begin
+        metric_valid <= 1'b1;
+      end else if (metric_valid && out_ready) begin
+        metric_valid <= 1'b0;
       end
-      if (out_ready) begin
-        out_valid <= metric_valid;
+      if (metric_valid && out_ready) begin
+        out_valid <= 1'b1;
+      end else if (out_valid && out.ready) begin
+        out_valid <= 1'b0;
       end
     end
   end

@@ -9,6 +9,11 @@ module pmd_select_checker
     input logic                        rst_n,
     input logic                        in_valid,
     input logic                        in_ready,
+    input logic                        metric_valid,
+    input logic                        metric_load,
+    input logic      [      CTX_W-1:0] metric_ctx,
+    input logic      [GROUP_IDX_W-1:0] metric_group_index,
+    input logic                        out_load,
     input logic      [      CTX_W-1:0] in_ctx,
     input logic      [GROUP_IDX_W-1:0] in_group_index,
     input logic      [            3:0] in_layers,
@@ -68,6 +73,24 @@ module pmd_select_checker
   assert property (in_valid && !in_ready |=> in_valid && $stable(in_ctx) && $stable(in_group_index))
   else $error("QRD result withdrawn or changed before it was taken");
 
+  // Take a group only into an empty stage
+  a_metric_take_empty :
+  assert property (metric_load |-> !metric_valid)
+  else $error("group taken into a full metric stage");
+
+  a_out_take_empty :
+  assert property (out_load |-> !out_valid)
+  else $error("group taken into a full output register");
+
+  // Hold a metric group until the output register takes it
+  a_metric_held :
+  assert property (metric_valid && !out_load |=> metric_valid && $stable(
+      metric_ctx
+  ) && $stable(
+      metric_group_index
+  ))
+  else $error("metric stage group withdrawn or changed before it was taken");
+
   // Output handshake held by the selector
   a_out_valid_held :
   assert property (out_valid && !out_ready |=> out_valid && $stable(
@@ -109,5 +132,8 @@ module pmd_select_checker
 
   c_full :
   cover property (held == 2);
+
+  c_metric_waiting :
+  cover property (metric_valid && out_valid);
 
 endmodule
