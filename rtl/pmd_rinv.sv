@@ -191,8 +191,10 @@ module pmd_rinv
   logic                              scale_result;
   logic          [      INDEX_W-1:0] result_index;
 
-  // Take a group when the prep stage is free or passes its group on
-  assign in.ready = !prep_full || prep_take;
+  // Take a group only into an empty prep stage
+  // Every stage of the unit takes its group only when empty, so no ready passes through a
+  // stage, and the selector sees a flop. This costs one cycle per stage at each handover.
+  assign in.ready = !prep_full;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -445,7 +447,7 @@ module pmd_rinv
 
   assign prep_done = prep_full && !prep_issuing && prep_returned == prep_expected &&
       !diag_shift_valid && !diag_value_valid && 32'(prep_step) >= SETTLE;
-  assign prep_take = prep_done && (!inverse_full || inverse_take);
+  assign prep_take = prep_done && !inverse_full;
 
   // Shared reciprocal, the later stage first
   assign prep_grant = prep_request && !scale_request;
@@ -530,8 +532,7 @@ module pmd_rinv
       .row_energy (row_energy)
   );
 
-  assign inverse_take = inverse_full && inverse_done &&
-      (filter_state == FILTER_EMPTY || filter_state == FILTER_BROADCAST);
+  assign inverse_take = inverse_full && inverse_done && filter_state == FILTER_EMPTY;
 
   // Filter stage
   always_ff @(posedge clk) begin
@@ -549,7 +550,12 @@ module pmd_rinv
             filter_state <= FILTER_BROADCAST;
           end
         end
-        default: filter_state <= inverse_take ? FILTER_BUSY : FILTER_EMPTY;
+        FILTER_BROADCAST: filter_state <= FILTER_EMPTY;
+        default: begin
+          if (inverse_take) begin
+            filter_state <= FILTER_BUSY;
+          end
+        end
       endcase
     end
   end
