@@ -2,7 +2,9 @@
 
 // Broadcasts are at least NT_MAX cycles apart, because the engine writes one
 // row of F per cycle. Fields that the group's detector does not use, and
-// entries for layers at and above the group's layers, are zero.
+// entries for layers at and above the group's layers, are zero. Every storing
+// unit writes its context copy with its own bit of store, which is asserted in
+// the cycle of valid. The fields hold in that cycle and in the one after it.
 
 interface pmd_grp_param_if #(
     parameter int unsigned NR = 4,
@@ -17,6 +19,7 @@ interface pmd_grp_param_if #(
   localparam int unsigned LAYER_W = $clog2(NT_MAX);
 
   logic                                 valid;
+  logic        [  PARAM_UNITS-1:0]      store;
   logic        [        CTX_W-1:0]      ctx;
   logic                                 kbest;
   logic                                 rank_deficient;
@@ -44,6 +47,7 @@ interface pmd_grp_param_if #(
 
   modport source(
       output valid,
+      output store,
       output ctx,
       output kbest,
       output rank_deficient,
@@ -64,6 +68,7 @@ interface pmd_grp_param_if #(
 
   modport sink(
       input valid,
+      input store,
       input ctx,
       input kbest,
       input rank_deficient,

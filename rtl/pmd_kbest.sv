@@ -69,7 +69,7 @@ module pmd_kbest
       ctx_k[info.ctx]          <= info.k;
       ctx_zero[info.ctx]       <= info.zero_layer;
     end
-    if (param.valid) begin
+    if (param.store[PARAM_KBEST]) begin
       ctx_ped_shift[param.ctx] <= param.ped_shift;
       for (int j = 0; j < NT_MAX; j++) begin
         ctx_zero[param.ctx][j] <= ctx_zero[param.ctx][param.perm[j]];
@@ -167,7 +167,7 @@ module pmd_kbest
           .WIDTH(ROW_WORD_W)
       ) u_row_store (
           .clk          (clk),
-          .write_enable (param.valid),
+          .write_enable (param.store[PARAM_KBEST]),
           .write_address(param.ctx),
           .write_data   (write_word),
           .read_enable  (link_next_valid[coord+1]),

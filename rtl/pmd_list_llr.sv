@@ -149,7 +149,7 @@ module pmd_list_llr
       .WIDTH(STORE_W)
   ) u_label_store (
       .clk          (clk),
-      .write_enable (param.valid),
+      .write_enable (param.store[PARAM_LIST]),
       .write_address(param.ctx),
       .write_data   (store_write),
       .read_enable  (in.next_hdr_valid),

@@ -163,7 +163,7 @@ module pmd_lmmse_llr
       .WIDTH($bits(group_word_t))
   ) u_group_store (
       .clk          (clk),
-      .write_enable (param.valid),
+      .write_enable (param.store[PARAM_LMMSE]),
       .write_address(param.ctx),
       .write_data   (store_write),
       .read_enable  (accept),

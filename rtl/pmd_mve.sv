@@ -95,7 +95,7 @@ module pmd_mve
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       writing <= 1'b0;
-    end else if (param.valid) begin
+    end else if (param.store[PARAM_MVE]) begin
       writing <= 1'b1;
     end else if (writing && write_row == LAST_ROW) begin
       writing <= 1'b0;
@@ -103,7 +103,7 @@ module pmd_mve
   end
 
   always_ff @(posedge clk) begin
-    if (param.valid) begin
+    if (param.store[PARAM_MVE]) begin
       stage_re <= param.f_re;
       stage_im <= param.f_im;
       stage_ctx <= param.ctx;
@@ -113,7 +113,7 @@ module pmd_mve
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n || param.valid) begin
+    if (!rst_n || param.store[PARAM_MVE]) begin
       write_row <= '0;
     end else if (writing) begin
       write_row <= write_row + 1'b1;

@@ -130,7 +130,7 @@ module pmd_pack
 
   // Copy group parameters when the context is ready
   always_ff @(posedge clk) begin
-    if (param.valid) begin
+    if (param.store[PARAM_PACK]) begin
       ctx_perm[param.ctx]           <= param.perm;
       ctx_kbest[param.ctx]          <= param.kbest;
       ctx_rank_deficient[param.ctx] <= param.rank_deficient;

@@ -34,6 +34,15 @@ package pmd_pkg;
   localparam int unsigned RE_BUF_W = $clog2(RE_BUF_DEPTH);
   localparam int unsigned RE_COUNT_W = $clog2(MAX_GROUP_RES + 1);
 
+  // Units that store the group parameters, by store enable on pmd_grp_param_if
+  localparam int unsigned PARAM_RE_ISSUE = 0;
+  localparam int unsigned PARAM_MVE = 1;
+  localparam int unsigned PARAM_LMMSE = 2;
+  localparam int unsigned PARAM_KBEST = 3;
+  localparam int unsigned PARAM_LIST = 4;
+  localparam int unsigned PARAM_PACK = 5;
+  localparam int unsigned PARAM_UNITS = 6;
+
   // Stream and register widths
   localparam int unsigned APB_ADDR_W = 12;
   localparam int unsigned APB_DATA_W = 32;

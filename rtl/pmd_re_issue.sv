@@ -97,7 +97,7 @@ module pmd_re_issue #(
       if (info.valid) begin
         held[info.ctx] <= 1'b1;
       end
-      if (param.valid) begin
+      if (param.store[PARAM_RE_ISSUE]) begin
         ready[param.ctx] <= 1'b1;
       end
     end
@@ -111,7 +111,7 @@ module pmd_re_issue #(
       slow[info.ctx]      <= 32'(info.k) > K_FAST_MAX;
       slot[info.ctx]      <= info.slot;
     end
-    if (param.valid) begin
+    if (param.store[PARAM_RE_ISSUE]) begin
       kbest[param.ctx] <= param.kbest;
     end
   end

@@ -166,6 +166,7 @@ module pmd_rinv
   logic          [    SPACING_W-1:0] since_broadcast;
   logic                              spacing_done;
   filter_state_e                     filter_state;
+  logic                              broadcast_next;
   logic                              filter_done;
   logic                              scale_done;
   logic                              filter_kbest;
@@ -632,7 +633,7 @@ module pmd_rinv
   assign labels.label_mod  = filter_modulation;
 
   always_ff @(posedge clk) begin
-    if (filter_state == FILTER_FINISH && spacing_done) begin
+    if (broadcast_next) begin
       param.axis_label <= labels.axis_label;
       param.bit_map <= labels.bit_map;
       param.recip_sat  <= filter_kbest ? filter_kbest_saturated :
@@ -640,7 +641,30 @@ module pmd_rinv
     end
   end
 
-  assign param.valid = filter_state == FILTER_BROADCAST;
+  // Register the broadcast once for the clock gate and once per storing unit
+  // Each unit's context store takes its own copy as write enable, so no net enables the stores
+  // of two units. The copies are loaded with the broadcast state, at no cycle cost, and are
+  // marked keep because synthesis would otherwise merge them into one flop.
+  assign broadcast_next = filter_state == FILTER_FINISH && spacing_done;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      param.valid <= 1'b0;
+    end else begin
+      param.valid <= broadcast_next;
+    end
+  end
+
+  for (genvar unit = 0; unit < PARAM_UNITS; unit++) begin : g_store
+    (* keep *)
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        param.store[unit] <= 1'b0;
+      end else begin
+        param.store[unit] <= broadcast_next;
+      end
+    end
+  end
 
   // Keep broadcasts NT_MAX cycles apart, the time a sink takes to store one row of F per cycle
   always_ff @(posedge clk) begin

@@ -101,6 +101,7 @@ module pmd_re_issue_syn
   assign info.re_count         = info_re_count;
   assign info.exponent         = info_exponent;
   assign param.valid           = param_valid;
+  assign param.store           = {PARAM_UNITS{param_valid}};
   assign param.ctx             = param_ctx;
   assign param.kbest           = param_kbest;
 

@@ -7,7 +7,7 @@ bind pmd_kbest pmd_kbest_context_checker #(
     .rst_n      (rst_n),
     .info_valid (info.valid),
     .info_ctx   (info.ctx),
-    .param_valid(param.valid),
+    .param_valid(param.store[PARAM_KBEST]),
     .param_ctx  (param.ctx),
     .param_r_re (param.kb_r_re),
     .param_r_im (param.kb_r_im),

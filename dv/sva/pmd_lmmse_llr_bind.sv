@@ -11,7 +11,7 @@ bind pmd_lmmse_llr pmd_lmmse_llr_checker #(
     .in_x_im    (in.x_im),
     .info_valid (info.valid),
     .info_ctx   (info.ctx),
-    .param_valid(param.valid),
+    .param_valid(param.store[PARAM_LMMSE]),
     .param_ctx  (param.ctx),
     .out_valid  (out.valid),
     .out_tag    (out.tag),

@@ -9,7 +9,7 @@ bind pmd_mve pmd_mve_checker #(
     .rst_n      (rst_n),
     .re_valid   (re.valid),
     .re_tag     (re.tag),
-    .param_valid(param.valid),
+    .param_valid(param.store[PARAM_MVE]),
     .param_ctx  (param.ctx),
     .param_kbest(param.kbest),
     .out_valid  (out.valid),

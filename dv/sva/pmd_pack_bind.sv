@@ -14,7 +14,7 @@ bind pmd_pack pmd_pack_checker #(
     .info_ctx      (info.ctx),
     .info_malformed(info.malformed),
     .info_bus_error(info.bus_error),
-    .param_valid   (param.valid),
+    .param_valid   (param.store[PARAM_PACK]),
     .param_ctx     (param.ctx),
     .llr_tvalid    (llr.tvalid),
     .llr_tready    (llr.tready),

@@ -9,7 +9,7 @@ bind pmd_re_issue pmd_re_issue_checker #(
     .info_ctx      (info.ctx),
     .info_malformed(info.malformed),
     .info_slot     (info.slot),
-    .param_valid   (param.valid),
+    .param_valid   (param.store[PARAM_RE_ISSUE]),
     .param_ctx     (param.ctx),
     .rob_free      (release_bus.rob_free),
     .re_valid      (re.valid),

@@ -302,6 +302,7 @@ module pmd_ingest_tb #(
   // Parameters as the R inversion would send them, only the fields the RE issue reads
   always_comb begin
     param.valid          = param_valid;
+    param.store          = {pmd_pkg::PARAM_UNITS{param_valid}};
     param.ctx            = param_ctx;
     param.kbest          = param_kbest;
     param.rank_deficient = 1'b0;

@@ -110,6 +110,7 @@ module pmd_list_llr_tb
 
   // Drive the group parameter broadcast, with other layers' scales that must be ignored
   assign param.valid          = param_valid;
+  assign param.store          = {PARAM_UNITS{param_valid}};
   assign param.ctx            = param_ctx;
   assign param.kbest          = 1'b1;
   assign param.rank_deficient = 1'b0;

@@ -95,6 +95,7 @@ module pmd_lmmse_llr_tb
 
   // Drive the group parameter broadcast
   assign param.valid          = param_valid;
+  assign param.store          = {PARAM_UNITS{param_valid}};
   assign param.ctx            = param_ctx;
   assign param.kbest          = 1'b0;
   assign param.rank_deficient = 1'b0;

@@ -96,6 +96,7 @@ module pmd_mve_tb
 
   // Drive the broadcast, with the fields the engine does not use at zero
   assign param.valid          = param_valid;
+  assign param.store          = {PARAM_UNITS{param_valid}};
   assign param.ctx            = param_ctx;
   assign param.kbest          = param_kbest;
   assign param.mve_shift      = param_mve_shift;

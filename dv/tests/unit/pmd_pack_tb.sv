@@ -166,6 +166,7 @@ module pmd_pack_tb
 
   // Drive the group parameter broadcast
   assign param.valid          = param_valid;
+  assign param.store          = {PARAM_UNITS{param_valid}};
   assign param.ctx            = param_ctx;
   assign param.kbest          = param_kbest;
   assign param.rank_deficient = param_rank_deficient;

@@ -458,7 +458,7 @@ async def checker_flags_spurious_broadcast(dut):
     bench.load_labels(random_label_table(rng))
     await bench.reset()
     await FallingEdge(dut.clk)
-    dut.dut.filter_state.value = Deposit(3)
+    dut.dut.filter_state.value = Deposit(2)
     for _ in range(4):
         await FallingEdge(dut.clk)
 
