@@ -228,7 +228,7 @@ Unit                Handset         CPE             Test
 =================== =============== =============== ====================================
 QRD interval        40 cycles       144 cycles      ``test_qrd.py``, back_to_back_interval
 QRD latency         462 cycles      1,543 cycles    ``test_qrd.py``
-R inversion         31 / 75 to 78   154 / 273 to    ``test_rinv.py``
+R inversion         32 / 75 to 78   155 / 273 to    ``test_rinv.py``
 (interval/latency)                  280
 Reciprocal          10 cycles       10 cycles       ``test_recip.py``
 MVE                 12 cycles       17 cycles       ``test_mve.py``
@@ -237,11 +237,16 @@ K-best level        18 (K<=8),      18, 26          ``test_kbest.py``
 K-best RE to LLR    158 / 230       306 / 442       ``test_kbest.py``
 =================== =============== =============== ====================================
 
-The QRD reads the rows of its oldest finished group into the output register only while
-that register is empty, so a group leaves the QRD at most every other cycle, far faster
-than its interval. The read enable drives every row-store macro (104 in the CPE), and it
-is kept off ``out.ready`` because that ready passes combinationally from the R inversion
-through the selector.
+Every group-rate stage from the QRD output to the R inversion's filter stage takes a group
+only into an empty register, and its ready is its own empty flag. These stages are the
+QRD's output register, the selector's metric and output registers, and the prep, inverse
+and filter stages of the R inversion. No ready passes through a stage, so the read enable
+of the QRD's row-store macros (104 in the CPE) and the capture enables of the selector and
+the R inversion each depend on the flags of two neighboring stages only (AR4). A handover
+waits one cycle more when the next stage was full, and a stage passes at most one group
+every two cycles, far faster than the group period. The QRD's input ready comes from its
+own interval counter and slot count, and the normalizer's from its own state, so the
+ingest and normalizer handovers already follow the same rule.
 
 RE path rules
 -------------
@@ -261,6 +266,18 @@ units behind it rely on:
 
 R inversion keeps its broadcasts at least NT_MAX cycles apart, because the MVE writes one
 row of F per cycle into its context store.
+
+The broadcast on ``pmd_grp_param_if`` is launched from flops. R inversion loads ``valid``,
+which opens the K-best clock gate, and one ``store`` bit for each unit that keeps the
+parameters (RE issue, MVE, LMMSE LLR, K-best, list LLR and packer) in the same cycle. Each
+unit writes its context copy with its own bit only, so no net enables the stores of two
+units, and the copies cost no cycle. The store flops carry the keep attribute, because
+synthesis would otherwise merge them into one. The RE issue marks a context ready with its
+own bit as well, so no RE of a group reaches a unit before that unit holds the group's
+parameters. The fields of a broadcast hold in the cycle of ``valid`` and in the cycle
+after it, because the filter stage takes its next group only once it is empty again. A
+store bit can therefore be registered once more on its way to its unit, and
+``a_fields_held`` in ``pmd_rinv_checker`` fails if a field changes in that cycle.
 
 K-best search
 -------------

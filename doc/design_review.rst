@@ -298,6 +298,9 @@ microarchitecture document, in the same way.
        read enable of all 104 row-store macros in the same cycle.
      - high
      - The QRD reads a finished group only into an empty output register, so the enable
-       no longer depends on the ready. A group can leave at most every other cycle.
+       no longer depends on the ready. A group can leave at most every other cycle. The
+       selector's two stages and the R inversion's three now also take a group only when
+       empty, so the R inversion's ready reaches no other stage.
      - ``make synth SYNTH_TOP=pmd_top_cpe ABC_AREA=1 CORNERS=WC``; ``test_qrd``
-       back_to_back_interval
+       back_to_back_interval; the take-when-empty assertions of ``pmd_select_checker``
+       and ``pmd_rinv_checker``
