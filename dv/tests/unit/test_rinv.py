@@ -463,10 +463,42 @@ async def checker_flags_spurious_broadcast(dut):
         await FallingEdge(dut.clk)
 
 
+@cocotb.test()
+async def checker_flags_changed_fields(dut):
+    build, nr, nt_max = build_setup()
+    rng = random.Random(1)
+    generator = np.random.default_rng(1)
+    bench = Bench(dut, nr, nt_max)
+    bench.start_clock()
+    bench.load_labels(random_label_table(rng))
+    await bench.reset()
+
+    # Change a field in the cycle after its broadcast, which a registered store bit would see
+    group = make_group(rng, generator, nr, nt_max, 0, None, nt_max, 0)
+    bench.drive(group, rng)
+    await ReadOnly()
+    while not int(dut.in_ready.value):
+        await FallingEdge(dut.clk)
+        await ReadOnly()
+    await FallingEdge(dut.clk)
+    dut.in_valid.value = 0
+    for _ in range(4 * GROUP_PERIOD[build]):
+        await ReadOnly()
+        if int(dut.param_valid.value):
+            break
+        await FallingEdge(dut.clk)
+    assert int(dut.param_valid.value), "no broadcast to probe"
+    await FallingEdge(dut.clk)
+    dut.param.ctx.value = Deposit((group["ctx"] + 1) % 32)
+    for _ in range(4):
+        await FallingEdge(dut.clk)
+
+
 @pytest.mark.parametrize(
     "testcase,message",
     [
         ("checker_flags_withdrawn_group", "a_in_valid_held"),
+        ("checker_flags_changed_fields", "a_fields_held"),
         ("checker_flags_spurious_broadcast", "a_(broadcast_in_order|kbest_shifts|lmmse_shifts)"),
     ],
 )
