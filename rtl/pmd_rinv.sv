@@ -166,6 +166,7 @@ module pmd_rinv
   logic          [    SPACING_W-1:0] since_broadcast;
   logic                              spacing_done;
   filter_state_e                     filter_state;
+  logic                              broadcast_next;
   logic                              filter_done;
   logic                              scale_done;
   logic                              filter_kbest;
@@ -191,8 +192,10 @@ module pmd_rinv
   logic                              scale_result;
   logic          [      INDEX_W-1:0] result_index;
 
-  // Take a group when the prep stage is free or passes its group on
-  assign in.ready = !prep_full || prep_take;
+  // Take a group only into an empty prep stage
+  // Every stage of the unit takes its group only when empty, so no ready passes through a
+  // stage, and the selector sees a flop. This costs one cycle per stage at each handover.
+  assign in.ready = !prep_full;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -445,7 +448,7 @@ module pmd_rinv
 
   assign prep_done = prep_full && !prep_issuing && prep_returned == prep_expected &&
       !diag_shift_valid && !diag_value_valid && 32'(prep_step) >= SETTLE;
-  assign prep_take = prep_done && (!inverse_full || inverse_take);
+  assign prep_take = prep_done && !inverse_full;
 
   // Shared reciprocal, the later stage first
   assign prep_grant = prep_request && !scale_request;
@@ -530,8 +533,7 @@ module pmd_rinv
       .row_energy (row_energy)
   );
 
-  assign inverse_take = inverse_full && inverse_done &&
-      (filter_state == FILTER_EMPTY || filter_state == FILTER_BROADCAST);
+  assign inverse_take = inverse_full && inverse_done && filter_state == FILTER_EMPTY;
 
   // Filter stage
   always_ff @(posedge clk) begin
@@ -549,7 +551,12 @@ module pmd_rinv
             filter_state <= FILTER_BROADCAST;
           end
         end
-        default: filter_state <= inverse_take ? FILTER_BUSY : FILTER_EMPTY;
+        FILTER_BROADCAST: filter_state <= FILTER_EMPTY;
+        default: begin
+          if (inverse_take) begin
+            filter_state <= FILTER_BUSY;
+          end
+        end
       endcase
     end
   end
@@ -626,7 +633,7 @@ module pmd_rinv
   assign labels.label_mod  = filter_modulation;
 
   always_ff @(posedge clk) begin
-    if (filter_state == FILTER_FINISH && spacing_done) begin
+    if (broadcast_next) begin
       param.axis_label <= labels.axis_label;
       param.bit_map <= labels.bit_map;
       param.recip_sat  <= filter_kbest ? filter_kbest_saturated :
@@ -634,7 +641,30 @@ module pmd_rinv
     end
   end
 
-  assign param.valid = filter_state == FILTER_BROADCAST;
+  // Register the broadcast once for the clock gate and once per storing unit
+  // Each unit's context store takes its own copy as write enable, so no net enables the stores
+  // of two units. The copies are loaded with the broadcast state, at no cycle cost, and are
+  // marked keep because synthesis would otherwise merge them into one flop.
+  assign broadcast_next = filter_state == FILTER_FINISH && spacing_done;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      param.valid <= 1'b0;
+    end else begin
+      param.valid <= broadcast_next;
+    end
+  end
+
+  for (genvar unit = 0; unit < PARAM_UNITS; unit++) begin : g_store
+    (* keep *)
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        param.store[unit] <= 1'b0;
+      end else begin
+        param.store[unit] <= broadcast_next;
+      end
+    end
+  end
 
   // Keep broadcasts NT_MAX cycles apart, the time a sink takes to store one row of F per cycle
   always_ff @(posedge clk) begin
