@@ -79,7 +79,9 @@ module pmd_pack_drain
   logic         [   Y_SUM_W-1:0] y_sum;
   logic         [ LLR_SAT_W-1:0] sat_sum;
 
-  // RE waiting at the reorder buffer output
+  // RE read from the reorder buffer, then waiting at its output
+  logic                          fetch_flight;
+  logic                          flight_zero;
   logic                          pending_valid;
   logic                          pending_zero;
 
@@ -106,6 +108,8 @@ module pmd_pack_drain
   logic                          status_emit;
   logic                          take;
   logic                          fetch;
+  logic                          fetch_wait;
+  logic                          read_decision;
   status_word_t                  status_word;
 
   // Aborted group
@@ -136,13 +140,20 @@ module pmd_pack_drain
   assign data_emit = group_active && !cut && fifo_space &&
       (acc_fill >= FILL_W'(BEAT_BYTES) || (appends_done && acc_fill != '0));
   assign status_emit = group_active && fifo_space &&
-      (cut ? (cut_ready && reads_left == '0 && !pending_valid) : (appends_done && acc_fill == '0));
+      (cut ? (cut_ready && reads_left == '0 && !fetch_flight && !pending_valid) :
+      (appends_done && acc_fill == '0));
   assign fill_after_emit = !data_emit ? acc_fill :
       (acc_fill >= FILL_W'(BEAT_BYTES)) ? acc_fill - FILL_W'(BEAT_BYTES) : '0;
   assign take = pending_valid && (cut || fill_after_emit < FILL_W'(BEAT_BYTES));
-  assign fetch = group_active && (!pending_valid || take) && (group_zero || entry_ready) &&
+
+  // Register the fetch decision, so that the buffer macros read from flops
+  // A fetch decided in one cycle reads in the next and its entry waits at the output in the
+  // cycle after. No fetch is decided while one is in flight, so the output is taken before
+  // the next read replaces it, and an entry takes two cycles at most.
+  assign fetch_wait = fetch_flight || (pending_valid && !take);
+  assign fetch = group_active && !fetch_wait && (group_zero || entry_ready) &&
       (cut ? (cut_ready && reads_left != '0) : (fetch_left != '0));
-  assign read_enable = fetch && !group_zero;
+  assign read_decision = fetch && !group_zero;
   assign read_seq = drain_seq;
 
   // Shift out a beat and append the next RE behind the remaining bytes
@@ -187,6 +198,9 @@ module pmd_pack_drain
       group_bytes   <= '0;
       fetch_left    <= '0;
       append_left   <= '0;
+      fetch_flight  <= 1'b0;
+      flight_zero   <= 1'b0;
+      read_enable   <= 1'b0;
       pending_valid <= 1'b0;
       pending_zero  <= 1'b0;
       y_sum         <= '0;
@@ -205,14 +219,19 @@ module pmd_pack_drain
         group_active <= 1'b0;
         drain_ctx    <= drain_ctx + 1'b1;
       end
+      fetch_flight <= fetch;
+      flight_zero  <= group_zero;
+      read_enable  <= read_decision;
       if (fetch) begin
-        fetch_left   <= fetch_left - 1'b1;
-        pending_zero <= group_zero;
+        fetch_left <= fetch_left - 1'b1;
+      end
+      if (fetch_flight) begin
+        pending_zero <= flight_zero;
       end
       if (read_enable) begin
         drain_seq <= drain_seq + 1'b1;
       end
-      if (fetch) begin
+      if (fetch_flight) begin
         pending_valid <= 1'b1;
       end else if (take) begin
         pending_valid <= 1'b0;

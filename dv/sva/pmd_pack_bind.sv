@@ -35,5 +35,6 @@ bind pmd_pack pmd_pack_checker #(
     .write_grant   (write_grant),
     .rob_read      (rob_read),
     .rob_read_seq  (rob_read_seq),
+    .read_decision (u_drain.read_decision),
     .drain_ctx     (drain_ctx)
 );

@@ -37,6 +37,7 @@ module pmd_pack_checker
     input logic      [          1:0] write_grant,
     input logic                      rob_read,
     input logic      [    ROB_W-1:0] rob_read_seq,
+    input logic                      read_decision,
     input logic      [    CTX_W-1:0] drain_ctx
 );
 
@@ -53,6 +54,7 @@ module pmd_pack_checker
   logic                       in_group;
   llr_user_t                  group_user;
   logic      [RE_COUNT_W-1:0] reads_in_group;
+  logic      [     ROB_W-1:0] next_read_seq;
 
   // Seqs in order per detector, from input to reorder buffer write
   logic      [     ROB_W-1:0] order_seq      [        2] [QUEUE_DEPTH];
@@ -88,6 +90,7 @@ module pmd_pack_checker
       alloc_ctx      <= '0;
       read_ctx       <= '0;
       reads_in_group <= '0;
+      next_read_seq  <= '0;
       in_group       <= 1'b0;
       for (int source = 0; source < 2; source++) begin
         order_head[source] <= '0;
@@ -105,6 +108,7 @@ module pmd_pack_checker
         in_group <= !llr_tuser.status;
       end
       if (rob_read) begin
+        next_read_seq  <= rob_read_seq + 1'b1;
         read_ctx       <= drain_ctx;
         reads_in_group <= (drain_ctx == read_ctx) ? reads_in_group + 1'b1 : RE_COUNT_W'(1);
       end
@@ -256,6 +260,19 @@ module pmd_pack_checker
   a_read_ready :
   assert property (rob_read |-> rob_ready[rob_read_seq])
   else $error("reorder buffer entry %0d read before it was written", rob_read_seq);
+
+  a_read_in_sequence :
+  assert property (rob_read |-> rob_read_seq == next_read_seq)
+  else $error("reorder buffer entry %0d read, expected %0d", rob_read_seq, next_read_seq);
+
+  // Macro read enables from a flop, and no read before the last one is taken
+  a_read_registered :
+  assert property (rob_read == $past(read_decision))
+  else $error("reorder buffer read without a registered decision");
+
+  a_read_spacing :
+  assert property (rob_read |=> !rob_read)
+  else $error("reorder buffer read in two adjacent cycles");
 
   a_read_group :
   assert property (rob_read |-> entry_ctx[rob_read_seq] == drain_ctx)
