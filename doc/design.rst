@@ -273,9 +273,45 @@ the handset and two in the CPE, each taking 2K cycles per RE. Levels with K or f
 candidates, zero-energy layers and levels above the job's layers go through the same
 engines with the PED left out of the key, so their latency equals that of a sorting level.
 
-The K-best levels and the list LLR unit run on a gated clock. The gate opens when the RE
-issue sends a K-best RE, for every broadcast (to update the context copies), and while
-either unit holds work, and CTRL.KBEST_CLK_FORCE or reset holds it open.
+Clock gate
+~~~~~~~~~~
+
+The K-best levels and the list LLR unit run on a gated clock (``kbest_clk``). The enable of
+the gate is a flop of the free-running domain in ``pmd_kbest_gate``, so no signal of the
+gated domain and no decode of another unit's state reaches the gate. The gate passes the
+clock edge that ends a cycle in which the enable is high. The enable is high in a cycle when
+one of these holds at the edge that starts it:
+
+=========================== ============================== ================================
+Condition                   Raised by                      Lowered by
+=========================== ============================== ================================
+K-best REs in flight        RE issue sends a K-best RE     List LLR output beat
+K-best groups waiting for   R inversion takes a K-best     Parameter broadcast of a K-best
+their parameters            group                          group
+Information broadcast       ``info.valid`` from the        Next cycle
+                            normalizer
+=========================== ============================== ================================
+
+The gate therefore opens in the cycle after the RE issue sends the first K-best RE, which
+is the MVE latency less one cycle (11 cycles in the handset and 16 in the CPE) before the
+RE reaches the first level. It closes in the cycle after the last of these beats: the list
+LLR output beat of the last RE in flight, the parameter broadcast of the last K-best group
+waiting, or the information broadcast. The edge that clears the list LLR unit's output
+valid is the last edge that passes.
+
+The information broadcast reaches both gated units one cycle late, through a register of
+the five fields that they read (``kbest_info``), because the enable takes that cycle to
+open. A K-best group is counted from the R inversion's input handshake, at least one R
+inversion interval ahead of its parameter broadcast. Parameter broadcasts of LMMSE groups
+do not open the gate, and the K-best copies of such a context are never read, because only
+REs of K-best groups enter the tree.
+
+CTRL.KBEST_CLK_FORCE and reset hold the gate open through its force input, so every gated
+flop sees reset. The enable itself is low in reset. ``pmd_kbest_gate_checker`` asserts
+these rules: the enable is high in the cycle after a K-best RE is issued and for the MVE
+latency less one before it reaches the tree, high for every information broadcast, K-best
+parameter broadcast and list LLR beat, and falls only after one of them. No valid of the
+gated domain is high and no RE is inside either unit while the gate is closed.
 
 Area by unit
 ------------

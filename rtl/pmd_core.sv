@@ -41,10 +41,9 @@ module pmd_core
 
   // K-best clock domain
   logic kbest_clk_force;
+  logic kbest_hold;
   logic kbest_enable;
   logic kbest_clk;
-  logic kbest_busy;
-  logic list_busy;
   // The engine count is kept inside the search and matched by the issue intervals
   /* verilator lint_off UNUSEDSIGNAL */
   logic [KBEST_ENGINE_W-1:0] kbest_next_engine;
@@ -117,6 +116,13 @@ module pmd_core
       .NR    (NR),
       .NT_MAX(NT_MAX)
   ) param (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  pmd_grp_info_if #(
+      .NT_MAX(NT_MAX)
+  ) kbest_info (
       .clk  (clk),
       .rst_n(rst_n)
   );
@@ -334,23 +340,28 @@ module pmd_core
   );
 
   // Gate the K-best clock
-  // The RE issue wakes the tree a fixed MVE latency ahead of its first RE, and
-  // the tree's own inputs and busy flags keep it running until it is empty.
+  // The enable is a flop of this domain. REs are counted from the RE issue, which is the MVE
+  // latency ahead of the tree, and K-best groups from the R inversion input, far ahead of
+  // their parameter broadcast.
   pmd_kbest_gate u_kbest_gate (
-      .rst_n      (rst_n),
-      .active     (re_issued.valid && re_issued.tag.kbest),
-      .re_valid   (estimate.valid && estimate.tag.kbest),
-      .info_valid (info.valid),
-      .param_valid(param.valid),
-      .kbest_busy (kbest_busy),
-      .list_busy  (list_busy),
-      .enable     (kbest_enable)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .re_issue    (re_issued.valid && re_issued.tag.kbest),
+      .llr_valid   (kbest_llr.valid),
+      .group_take  (selected.valid && selected.ready && selected.kbest),
+      .group_param (param.valid && param.kbest),
+      .info        (info),
+      .info_retimed(kbest_info),
+      .enable      (kbest_enable)
   );
+
+  // Hold the clock on in reset, so that every gated flop sees it
+  assign kbest_hold = kbest_clk_force || !rst_n;
 
   pmd_clock_gate u_kbest_clock_gate (
       .clk         (clk),
       .enable      (kbest_enable),
-      .force_enable(kbest_clk_force),
+      .force_enable(kbest_hold),
       .gated_clk   (kbest_clk)
   );
 
@@ -363,9 +374,8 @@ module pmd_core
       .rst_n      (rst_n),
       .in         (estimate),
       .param      (param),
-      .info       (info),
+      .info       (kbest_info),
       .out        (final_list),
-      .busy       (kbest_busy),
       .next_engine(kbest_next_engine)
   );
 
@@ -377,9 +387,8 @@ module pmd_core
       .rst_n(rst_n),
       .in   (final_list),
       .param(param),
-      .info (info),
-      .out  (kbest_llr),
-      .busy (list_busy)
+      .info (kbest_info),
+      .out  (kbest_llr)
   );
 
   // Output packer

@@ -17,14 +17,12 @@ module pmd_kbest
     pmd_grp_info_if.sink     info,
     pmd_kbest_list_if.source out,
 
-    output logic                busy,
     output logic [ENGINE_W-1:0] next_engine
 );
 
   localparam int unsigned DEPTH = 2 * NT_MAX;
   localparam int unsigned LEVEL_W = $clog2(PAM_MAX);
   localparam int unsigned PIVOT_SQ_W = 2 * KB_R_W - 1;
-  localparam int unsigned FLIGHT_W = 8;
 
   // Group settings per context
   logic    [            3:0]              ctx_layers     [    CTX];
@@ -56,8 +54,6 @@ module pmd_kbest
 
   logic                                   accept;
   logic    [   ENGINE_W-1:0]              engine_count;
-  logic    [   FLIGHT_W-1:0]              in_flight;
-  logic                                   final_slot;
 
   // Keep each context's group settings
   // Permute the zero-layer mask in place when the parameters arrive. Every allocation brings
@@ -252,23 +248,5 @@ module pmd_kbest
   assign out.hdr_tag        = link_tag[0];
   assign out.next_hdr_valid = link_next_valid[0];
   assign out.next_ctx       = link_next_ctx[0];
-
-  // Count REs from acceptance to their last final slot
-  always_comb begin
-    final_slot = 1'b0;
-    for (int lane = 0; lane < LANES; lane++) begin
-      final_slot |= link_last[0][lane];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      in_flight <= '0;
-    end else begin
-      in_flight <= in_flight + FLIGHT_W'(accept) - FLIGHT_W'(final_slot);
-    end
-  end
-
-  assign busy = in_flight != '0;
 
 endmodule

@@ -13,9 +13,7 @@ module pmd_list_llr
     pmd_kbest_list_if.sink in,
     pmd_grp_param_if.sink  param,
     pmd_grp_info_if.sink   info,
-    pmd_llr_if.source      out,
-
-    output logic busy
+    pmd_llr_if.source      out
 );
 
   localparam int unsigned DEPTH = 2 * NT_MAX;
@@ -26,7 +24,6 @@ module pmd_list_llr
   localparam int unsigned DIFF_W = PED_W + 1;
   localparam int unsigned PRODUCT_W = DIFF_W + RECIP_Z_W;
   localparam int unsigned WIDE_W = PRODUCT_W + LI_W;
-  localparam int unsigned FLIGHT_W = 6;
   localparam logic signed [LI_W-1:0] LLR_MAX = {1'b0, {(LI_W - 1) {1'b1}}};
   localparam logic signed [LI_W-1:0] LLR_MIN = {1'b1, {(LI_W - 1) {1'b0}}};
 
@@ -99,8 +96,6 @@ module pmd_list_llr
   logic                                         product_both    [CHUNK];
   logic                                         product_zero    [CHUNK];
   logic                                         product_used    [CHUNK];
-
-  logic        [     FLIGHT_W-1:0]              in_flight;
 
   // Signed shift with rounding, saturated to the internal LLR word
   function automatic logic signed [LI_W-1:0] scale_round(logic signed [PRODUCT_W-1:0] value,
@@ -339,16 +334,5 @@ module pmd_list_llr
       out.valid <= product_valid && product_last;
     end
   end
-
-  // Count REs from the first candidate to the LLRs
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      in_flight <= '0;
-    end else begin
-      in_flight <= in_flight + FLIGHT_W'(in.hdr_valid) - FLIGHT_W'(out.valid);
-    end
-  end
-
-  assign busy = in_flight != '0;
 
 endmodule

@@ -12,6 +12,7 @@ dv/sva/pmd_job_queue_checker.sv
 dv/sva/pmd_kbest_checker.sv
 dv/sva/pmd_kbest_context_checker.sv
 dv/sva/pmd_kbest_expand_checker.sv
+dv/sva/pmd_kbest_gate_checker.sv
 dv/sva/pmd_kbest_sorter_checker.sv
 dv/sva/pmd_list_llr_checker.sv
 dv/sva/pmd_lmmse_llr_checker.sv
@@ -39,6 +40,7 @@ dv/sva/pmd_job_queue_bind.sv
 dv/sva/pmd_kbest_bind.sv
 dv/sva/pmd_kbest_context_bind.sv
 dv/sva/pmd_kbest_expand_bind.sv
+dv/sva/pmd_kbest_gate_bind.sv
 dv/sva/pmd_kbest_sorter_bind.sv
 dv/sva/pmd_list_llr_bind.sv
 dv/sva/pmd_lmmse_llr_bind.sv

@@ -15,7 +15,7 @@ module pmd_kbest_tb
 ) (
     input logic clk,
     input logic rst_n,
-    input logic active,
+    input logic group_take,
     input logic clk_force,
 
     input logic                       in_valid,
@@ -62,7 +62,14 @@ module pmd_kbest_tb
     output logic [                LINKS*K_W-1:0] link_parents
 );
 
-  logic enable;
+  localparam int unsigned COUNT_W = 8;
+
+  logic               enable;
+  logic               hold;
+  logic               final_slot;
+  logic [COUNT_W-1:0] tree_count;
+  logic [COUNT_W-1:0] list_count;
+  re_tag_t            issue_tag;
 
   pmd_vec_if #(
       .NT_MAX(NT_MAX)
@@ -74,7 +81,14 @@ module pmd_kbest_tb
   pmd_grp_info_if #(
       .NT_MAX(NT_MAX)
   ) info (
-      .clk  (gated_clk),
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  pmd_grp_info_if #(
+      .NT_MAX(NT_MAX)
+  ) kbest_info (
+      .clk  (clk),
       .rst_n(rst_n)
   );
 
@@ -101,14 +115,19 @@ module pmd_kbest_tb
       .rst_n(rst_n)
   );
 
-  // Unpack the RE vector
-  assign vec.valid = in_valid;
-  assign vec.tag   = re_tag_t'(in_tag);
+  // Register the RE vector once on the free clock, as the MVE does after the RE issue
+  assign issue_tag = re_tag_t'(in_tag);
 
-  always_comb begin
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      vec.valid <= 1'b0;
+    end else begin
+      vec.valid <= in_valid;
+    end
+    vec.tag <= issue_tag;
     for (int layer = 0; layer < NT_MAX; layer++) begin
-      vec.x_re[layer] = in_x_re[layer*KB_Z_W+:KB_Z_W];
-      vec.x_im[layer] = in_x_im[layer*KB_Z_W+:KB_Z_W];
+      vec.x_re[layer] <= in_x_re[layer*KB_Z_W+:KB_Z_W];
+      vec.x_im[layer] <= in_x_im[layer*KB_Z_W+:KB_Z_W];
     end
   end
 
@@ -162,20 +181,23 @@ module pmd_kbest_tb
 
   // Gate the K-best clock
   pmd_kbest_gate u_gate (
-      .rst_n      (rst_n),
-      .active     (active),
-      .re_valid   (in_valid && vec.tag.kbest),
-      .info_valid (info_valid),
-      .param_valid(param_valid),
-      .kbest_busy (kbest_busy),
-      .list_busy  (list_busy),
-      .enable     (enable)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .re_issue    (in_valid && issue_tag.kbest),
+      .llr_valid   (detector.valid),
+      .group_take  (group_take),
+      .group_param (param_valid),
+      .info        (info),
+      .info_retimed(kbest_info),
+      .enable      (enable)
   );
+
+  assign hold = clk_force || !rst_n;
 
   pmd_clock_gate u_clock_gate (
       .clk         (clk),
       .enable      (enable),
-      .force_enable(clk_force),
+      .force_enable(hold),
       .gated_clk   (gated_clk)
   );
 
@@ -187,9 +209,8 @@ module pmd_kbest_tb
       .rst_n      (rst_n),
       .in         (vec),
       .param      (param),
-      .info       (info),
+      .info       (kbest_info),
       .out        (final_list),
-      .busy       (kbest_busy),
       .next_engine(next_engine)
   );
 
@@ -201,10 +222,30 @@ module pmd_kbest_tb
       .rst_n(rst_n),
       .in   (final_list),
       .param(param),
-      .info (info),
-      .out  (detector),
-      .busy (list_busy)
+      .info (kbest_info),
+      .out  (detector)
   );
+
+  // Count REs inside the tree and inside the list LLR unit, for the bench's issue rules
+  always_comb begin
+    final_slot = 1'b0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      final_slot |= final_list.last[lane];
+    end
+  end
+
+  always_ff @(posedge gated_clk) begin
+    if (!rst_n) begin
+      tree_count <= '0;
+      list_count <= '0;
+    end else begin
+      tree_count <= tree_count + COUNT_W'(vec.valid && vec.tag.kbest) - COUNT_W'(final_slot);
+      list_count <= list_count + COUNT_W'(final_list.hdr_valid) - COUNT_W'(detector.valid);
+    end
+  end
+
+  assign kbest_busy = tree_count != '0;
+  assign list_busy  = list_count != '0;
 
   // Pack the LLR interface
   assign out_valid = detector.valid;

@@ -145,9 +145,23 @@ module pmd_list_llr_tb
       .in   (final_list),
       .param(param),
       .info (info),
-      .out  (detector),
-      .busy (busy)
+      .out  (detector)
   );
+
+  // Count REs from the first candidate to the LLRs
+  localparam int unsigned COUNT_W = 8;
+
+  logic [COUNT_W-1:0] in_flight;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_flight <= '0;
+    end else begin
+      in_flight <= in_flight + COUNT_W'(final_list.hdr_valid) - COUNT_W'(detector.valid);
+    end
+  end
+
+  assign busy = in_flight != '0;
 
   // Pack the LLR interface
   assign out_valid = detector.valid;

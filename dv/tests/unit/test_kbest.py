@@ -221,7 +221,7 @@ class Bench:
 
     async def start(self):
         dut = self.dut
-        for name in ("in_valid", "info_valid", "param_valid", "active", "clk_force"):
+        for name in ("in_valid", "info_valid", "param_valid", "group_take", "clk_force"):
             getattr(dut, name).value = 0
         dut.in_tag.value = 0
         dut.in_x_re.value = 0
@@ -254,22 +254,30 @@ class Bench:
         self.dut.in_valid.value = 0
         self.dut.info_valid.value = 0
         self.dut.param_valid.value = 0
+        self.dut.group_take.value = 0
 
     def in_flight(self, ctx):
         return any(entry["tag"]["ctx"] == ctx for entry in self.expected.values())
 
-    async def load_group(self, ctx, group):
-        """Broadcast the context's information, then its parameters in the next cycle."""
+    async def load_group(self, ctx, group, take=True):
+        """Broadcast the context's information, then its parameters two cycles later.
+
+        The group enters the R inversion with the information broadcast, ahead of its
+        parameters, so that the gate is open when they arrive.
+        """
         dut = self.dut
         while self.in_flight(ctx):
             await self.step()
         layer_w = max(1, (self.nt_max - 1).bit_length())
         dut.info_valid.value = 1
+        dut.group_take.value = int(take)
         dut.info_ctx.value = ctx
         dut.info_layers.value = group["layers"]
         dut.info_modulation.value = group["modulation"]
         dut.info_k.value = group["k"]
         dut.info_zero_layer.value = pack(group["zero_layer"][: self.nt_max], 1)
+        await self.step()
+        # The gate delays the information broadcast by one cycle
         await self.step()
         r_re = np.zeros((self.nt_max, self.nt_max), dtype=np.int64)
         r_im = np.zeros((self.nt_max, self.nt_max), dtype=np.int64)
@@ -341,7 +349,8 @@ class Bench:
             "llr": llr,
             "missing": missing,
             "slow": self.slow(ctx),
-            "accept": self.cycle,
+            # The bench registers the RE once before the tree, as the MVE does
+            "accept": self.cycle + 1,
         }
         pad = self.nt_max - len(z_re)
         dut.in_valid.value = 1
@@ -686,18 +695,29 @@ async def clock_stops_when_idle(dut):
         await bench.step()
     assert bench.gated_edges == edges, f"{bench.gated_edges - edges} gated edges while idle"
 
-    # The force bit and the early wake both run the clock
+    # The force bit runs the clock
     dut.clk_force.value = 1
     for _ in range(50):
         await bench.step()
     dut.clk_force.value = 0
     assert bench.gated_edges - edges >= 49, "force bit did not run the clock"
+
+    # A K-best group inside the R inversion runs it until its parameters arrive
+    for _ in range(5):
+        await bench.step()
     edges = bench.gated_edges
-    dut.active.value = 1
+    dut.group_take.value = 1
+    await bench.step()
     for _ in range(30):
         await bench.step()
-    dut.active.value = 0
-    assert bench.gated_edges - edges >= 29, "active did not run the clock"
+    assert bench.gated_edges - edges >= 30, "a waiting group did not run the clock"
+    await bench.load_group(1, synthetic_group(rng, bench.nt_max, 1, bench.nt_max, 8), take=False)
+    for _ in range(5):
+        await bench.step()
+    edges = bench.gated_edges
+    for _ in range(100):
+        await bench.step()
+    assert bench.gated_edges == edges, f"{bench.gated_edges - edges} gated edges after the parameters"
 
     # An RE arriving with the clock stopped is still taken
     for _ in range(50):
