@@ -313,6 +313,116 @@ latency less one before it reaches the tree, high for every information broadcas
 parameter broadcast and list LLR beat, and falls only after one of them. No valid of the
 gated domain is high and no RE is inside either unit while the gate is closed.
 
+Timing
+------
+
+Synthesis times the full tops before placement, when wide nets are not yet buffered, so a
+ready, valid or enable net that reaches thousands of flop or macro pins, or that is decoded
+through several pipeline stages before it reaches a store, can pass there and fail after
+placement. The table lists every such net found by reading the RTL of every unit in
+``rtl/`` for the nets that enable a store or a register bank. Fanouts are estimated from
+the widths of what each net enables, in the handset build, with the CPE in parentheses
+where it differs. Nets marked as a registered ready or valid per unit are being cut on a
+separate branch, and their rows are completed when it is merged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 20 26 26
+
+   * - Net
+     - Unit
+     - Fanout (bits)
+     - Driven now
+     - Fix or reason to keep
+   * - ``in.ready`` of ``pmd_rinv``, passed on as ``in.ready`` of ``pmd_select`` and
+       ``out.ready`` of ``pmd_qrd``
+     - R inversion, selector, QRD
+     - About 30,000 register bits in the two units
+     - Decoded from the R inversion's filter state through three pipeline stages, then
+       combinationally through the selector
+     - Registered ready/valid per unit, completed at merge
+   * - ``param.valid`` (``pmd_grp_param_if``)
+     - R inversion
+     - Over 12,000: the MVE staging registers 576 (2,304), the K-best row stores 9,120
+       in flops and 4 macros, the list LLR label store 2,560, the LMMSE group store, the
+       RE issue and packer copies
+     - Decode of the R inversion's filter state
+     - Registered ready/valid per unit, completed at merge
+   * - ``info.valid`` (``pmd_grp_info_if``)
+     - Normalizer
+     - About 4,050: packer group fields 3,264, RE issue copy 576, LMMSE LLR copy 192,
+       K-best register 21
+     - Flop, with a five-bit context decode in front of every store entry
+     - Registered ready/valid per unit, completed at merge. The K-best domain already
+       takes its own registered copy (``kbest_info``).
+   * - ``kbest_enable``
+     - K-best clock gate
+     - One clock gate, which clocks about 150,000 flop bits and the K-best macros of the
+       handset
+     - Flop of the free-running domain (``pmd_kbest_gate``)
+     - Fixed. It was an OR of seven signals from six units, two of them launched on the
+       gated clock (see Clock gate).
+   * - ``read_enable`` of ``pmd_pack_drain`` (``rob_read``)
+     - Packer
+     - 10 (18) reorder-buffer macros, the ready bit and the read pointer
+     - Flop, from the registered fetch decision
+     - Fixed. The decision still takes the 32-context slot lookup, the abort bits and the
+       drain arithmetic, but it ends in a flop. The drain then fetches at most one entry
+       every two cycles, against an RE interval of 4 (8) cycles.
+   * - ``issue`` of ``pmd_re_issue``
+     - RE issue
+     - 8 (16) RE-buffer macros, the read pointer, sequence, index and gap counters
+       (about 40 bits)
+     - Decoded in the same cycle from the context copies (held, malformed, ready, and
+       the slot's abort bit), the gap, credit and drain counters
+     - Kept for now. The unit alone is routed with +54.5 ps of setup slack (``make pnr
+       SYNTH_TOP=pmd_re_issue_syn``). A registered decision, as in the packer, fixes it
+       if the full top fails here, but every interval rule of the issue (gap, drain,
+       credits) counts from the decision cycle and has to move with it.
+   * - ``accept`` of ``pmd_lmmse_llr``
+     - LMMSE LLR
+     - 5 (9) group-store macros and 128 (256) hold bits
+     - AND of the MVE output valid and tag flops
+     - Kept, one gate from flops and far below 2,000 bits
+   * - ``accept`` of ``pmd_kbest``
+     - K-best
+     - About 200 (380) root register bits
+     - AND of the MVE output valid and tag flops
+     - Kept, one gate from flops
+   * - ``loading || popping`` of ``pmd_kbest_sorter``
+     - K-best sorter engine
+     - Heads 864, and the child rows 2,208 through a row decode, per engine
+     - One compare of the level's start and engine fields with the engine's phase flops
+     - Kept. Each row has its own decoded enable of 138 bits, so no single net reaches
+       2,000 bits.
+   * - ``pop`` of ``pmd_kbest_level``
+     - K-best level
+     - The next layer's row-store read (4 macros for layer 0), the handed row (159 at
+       most), tag and search settings (at most 140 (300) bits of received values)
+     - OR of the engines' first-pop compares
+     - Kept, far below 2,000 bits
+   * - ``re.valid`` into ``pmd_mve``
+     - MVE
+     - 168 (about 350) received bits, tag and two context lookups
+     - Flop of the RE issue
+     - Kept
+   * - ``product_valid`` of ``pmd_list_llr``
+     - List LLR
+     - 576 (1,152) output LLR bits, by chunk
+     - Flop, with a two-bit chunk decode
+     - Kept
+   * - ``write_valid`` and ``source.valid`` of ``pmd_pack_convert``
+     - Packer
+     - Write enables of the 10 (18) reorder-buffer macros and the 202 (396)-bit write
+       select, and 600 (1,200) hold bits
+     - Flops (the K-best source valid is a flop of the gated domain)
+     - Kept
+   * - ``output_read`` of ``pmd_qrd``
+     - QRD
+     - 28 (104) row-store macros
+     - From the empty flag of the output register only
+     - Kept. It was taken off ``out.ready`` earlier (see Latencies and intervals).
+
 Area by unit
 ------------
 

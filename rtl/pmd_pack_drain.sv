@@ -149,7 +149,7 @@ module pmd_pack_drain
   // Register the fetch decision, so that the buffer macros read from flops
   // A fetch decided in one cycle reads in the next and its entry waits at the output in the
   // cycle after. No fetch is decided while one is in flight, so the output is taken before
-  // the next read replaces it, and an entry takes two cycles at most.
+  // the next read replaces it, and the drain fetches at most one entry every two cycles.
   assign fetch_wait = fetch_flight || (pending_valid && !take);
   assign fetch = group_active && !fetch_wait && (group_zero || entry_ready) &&
       (cut ? (cut_ready && reads_left != '0) : (fetch_left != '0));

@@ -331,14 +331,15 @@ The test suite passes with these items open. Each has its reason.
     proofs start in reset and stay out of it, so a reset in mid-traffic is covered by
     simulation only.
 16. Some paths meet timing before placement only because their wide nets are not yet
-    buffered, and no full top has been placed. A reading of the RTL for such paths found
-    these, most at risk first. The R inversion's filter state decides its input ready
+    buffered, and no full top has been placed. The Timing section of the
+    microarchitecture document lists the ready, valid and enable nets found by reading
+    the RTL, with their fanouts. The R inversion's filter state decides its input ready
     through three pipeline stages, and the selector passes that ready on to the enables
     of about 30,000 register bits in the two units. The R inversion's parameter valid is
-    a decode of the same state and enables the context stores of six units, the write
-    ports of the K-best row stores among them. The K-best clock-gate enable is an OR of
-    seven signals from six units, two of them launched on the gated clock. In the packer,
-    the fetch of the next reorder-buffer entry depends on a 32-context lookup, the abort
-    bits and the drain arithmetic before it reaches the read enables of the buffer's
-    macros. Each can be cut with a registered ready or enable at a cost of about one
-    cycle per group or per RE read, which the intervals allow, but none has been changed.
+    a decode of the same state and enables the context stores of six units, and the
+    information broadcast from the normalizer, a flop, reaches about 4,000 bits of context
+    copies. The RE issue decides each issue from its context copies and the abort bits in
+    the cycle in which it reads the RE buffer's macros, which the unit alone routes with
+    +54.5 ps of setup slack. The K-best clock-gate enable and the packer's reorder-buffer
+    read enables now come from flops, and the full tops have not been synthesized again
+    since.
