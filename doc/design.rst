@@ -279,17 +279,16 @@ Clock gate
 The K-best levels and the list LLR unit run on a gated clock (``kbest_clk``). The enable of
 the gate is a flop of the free-running domain in ``pmd_kbest_gate``, so no signal of the
 gated domain and no decode of another unit's state reaches the gate. The gate passes the
-clock edge that ends a cycle in which the enable is high. The enable is high in a cycle when
-one of these holds at the edge that starts it:
+clock edge that ends a cycle in which the enable is high. The enable is high in every cycle
+in which one of two counts is non-zero, and in the cycle after an information broadcast
+(``info.valid`` from the normalizer).
 
 =========================== ============================== ================================
-Condition                   Raised by                      Lowered by
+Count                       Incremented when               Decremented when
 =========================== ============================== ================================
 K-best REs in flight        RE issue sends a K-best RE     List LLR output beat
 K-best groups waiting for   R inversion takes a K-best     Parameter broadcast of a K-best
 their parameters            group                          group
-Information broadcast       ``info.valid`` from the        Next cycle
-                            normalizer
 =========================== ============================== ================================
 
 The gate therefore opens in the cycle after the RE issue sends the first K-best RE, which
@@ -301,8 +300,9 @@ valid is the last edge that passes.
 
 The information broadcast reaches both gated units one cycle late, through a register of
 the five fields that they read (``kbest_info``), because the enable takes that cycle to
-open. A K-best group is counted from the R inversion's input handshake, at least one R
-inversion interval ahead of its parameter broadcast. Parameter broadcasts of LMMSE groups
+open. A K-best group is counted from the R inversion's input handshake, the R inversion
+latency ahead of its parameter broadcast, so the gate also runs while a K-best group is
+inside the R inversion. Parameter broadcasts of LMMSE groups
 do not open the gate, and the K-best copies of such a context are never read, because only
 REs of K-best groups enter the tree.
 
