@@ -329,7 +329,6 @@ module pmd_core
       .rst_n(rst_n),
       .in   (estimate),
       .param(param),
-      .info (info),
       .out  (lmmse_llr)
   );
 
@@ -377,7 +376,6 @@ module pmd_core
       .rst_n(rst_n),
       .in   (final_list),
       .param(param),
-      .info (info),
       .out  (kbest_llr),
       .busy (list_busy)
   );

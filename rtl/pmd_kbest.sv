@@ -27,8 +27,6 @@ module pmd_kbest
   localparam int unsigned FLIGHT_W = 8;
 
   // Group settings per context
-  logic    [            3:0]              ctx_layers     [    CTX];
-  mod_e                                   ctx_modulation [    CTX];
   logic    [        K_W-1:0]              ctx_k          [    CTX];
   logic    [     NT_MAX-1:0]              ctx_zero       [    CTX];
   logic    [PED_SHIFT_W-1:0]              ctx_ped_shift  [    CTX];
@@ -44,8 +42,6 @@ module pmd_kbest
   logic    [   ENGINE_W-1:0]              link_engine    [DEPTH+1];
   logic                                   link_slow      [DEPTH+1];
   logic    [        K_W-1:0]              link_k         [DEPTH+1];
-  mod_e                                   link_modulation[DEPTH+1];
-  logic    [            3:0]              link_layers    [DEPTH+1];
   logic    [     NT_MAX-1:0]              link_zero      [DEPTH+1];
   logic    [PED_SHIFT_W-1:0]              link_ped_shift [DEPTH+1];
   logic    [        K_W-1:0]              link_parents   [DEPTH+1];
@@ -64,10 +60,8 @@ module pmd_kbest
   // one information broadcast and then one parameter broadcast, so the mask is permuted once.
   always_ff @(posedge clk) begin
     if (info.valid) begin
-      ctx_layers[info.ctx]     <= info.layers;
-      ctx_modulation[info.ctx] <= info.modulation;
-      ctx_k[info.ctx]          <= info.k;
-      ctx_zero[info.ctx]       <= info.zero_layer;
+      ctx_k[info.ctx]    <= info.k;
+      ctx_zero[info.ctx] <= info.zero_layer;
     end
     if (param.valid) begin
       ctx_ped_shift[param.ctx] <= param.ped_shift;
@@ -93,14 +87,12 @@ module pmd_kbest
 
   always_ff @(posedge clk) begin
     if (accept) begin
-      link_tag[DEPTH]        <= in.tag;
-      link_engine[DEPTH]     <= engine_count;
-      link_slow[DEPTH]       <= ctx_k[in.tag.ctx] > K_W'(K_FAST_MAX);
-      link_k[DEPTH]          <= ctx_k[in.tag.ctx];
-      link_modulation[DEPTH] <= ctx_modulation[in.tag.ctx];
-      link_layers[DEPTH]     <= ctx_layers[in.tag.ctx];
-      link_zero[DEPTH]       <= ctx_zero[in.tag.ctx];
-      link_ped_shift[DEPTH]  <= ctx_ped_shift[in.tag.ctx];
+      link_tag[DEPTH]       <= in.tag;
+      link_engine[DEPTH]    <= engine_count;
+      link_slow[DEPTH]      <= ctx_k[in.tag.ctx] > K_W'(K_FAST_MAX);
+      link_k[DEPTH]         <= ctx_k[in.tag.ctx];
+      link_zero[DEPTH]      <= ctx_zero[in.tag.ctx];
+      link_ped_shift[DEPTH] <= ctx_ped_shift[in.tag.ctx];
       for (int j = 0; j < NT_MAX; j++) begin
         link_z[DEPTH][2*j]   <= in.x_re[j];
         link_z[DEPTH][2*j+1] <= in.x_im[j];
@@ -209,8 +201,6 @@ module pmd_kbest
         .in_engine     (link_engine[coord+1]),
         .in_slow       (link_slow[coord+1]),
         .in_k          (link_k[coord+1]),
-        .in_modulation (link_modulation[coord+1]),
-        .in_layers     (link_layers[coord+1]),
         .in_zero       (link_zero[coord+1]),
         .in_ped_shift  (link_ped_shift[coord+1]),
         .in_parents    (link_parents[coord+1]),
@@ -228,8 +218,6 @@ module pmd_kbest
         .out_engine    (link_engine[coord]),
         .out_slow      (link_slow[coord]),
         .out_k         (link_k[coord]),
-        .out_modulation(link_modulation[coord]),
-        .out_layers    (link_layers[coord]),
         .out_zero      (link_zero[coord]),
         .out_ped_shift (link_ped_shift[coord]),
         .out_parents   (link_parents[coord]),

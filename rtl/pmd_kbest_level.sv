@@ -30,8 +30,6 @@ module pmd_kbest_level
     input logic    [   ENGINE_W-1:0]             in_engine,
     input logic                                  in_slow,
     input logic    [        K_W-1:0]             in_k,
-    input mod_e                                  in_modulation,
-    input logic    [            3:0]             in_layers,
     input logic    [     NT_MAX-1:0]             in_zero,
     input logic    [PED_SHIFT_W-1:0]             in_ped_shift,
     input logic    [        K_W-1:0]             in_parents,
@@ -54,8 +52,6 @@ module pmd_kbest_level
     output logic    [   ENGINE_W-1:0]             out_engine,
     output logic                                  out_slow,
     output logic    [        K_W-1:0]             out_k,
-    output mod_e                                  out_modulation,
-    output logic    [            3:0]             out_layers,
     output logic    [     NT_MAX-1:0]             out_zero,
     output logic    [PED_SHIFT_W-1:0]             out_ped_shift,
     output logic    [        K_W-1:0]             out_parents,
@@ -132,8 +128,8 @@ module pmd_kbest_level
   // Derive the level's settings from the header
   always_comb begin
     int unsigned levels;
-    levels = pam_levels(in_modulation);
-    active = 32'(COORD) < 2 * 32'(in_layers);
+    levels = pam_levels(in_tag.modulation);
+    active = 32'(COORD) < 2 * 32'(in_tag.layers);
     hold   = !active || in_zero[COORD/2];
     if (hold) begin
       children = CHILD_W'(1);
@@ -156,7 +152,7 @@ module pmd_kbest_level
       logic signed [ROW_W-1:0] imag_part;
       real_part = ROW_W'(row_re[d/2]);
       imag_part = ROW_W'(row_im[d/2]);
-      if (d <= COORD || 32'(d) >= 2 * 32'(in_layers)) begin
+      if (d <= COORD || 32'(d) >= 2 * 32'(in_tag.layers)) begin
         row[d] = '0;
       end else if (COORD % 2 == 0) begin
         row[d] = (d % 2 == 0) ? real_part : -imag_part;
@@ -188,7 +184,7 @@ module pmd_kbest_level
         .re_children    (children),
         .re_skip        (skip),
         .re_survivors   (survivors),
-        .re_modulation  (in_modulation),
+        .re_modulation  (in_tag.modulation),
         .re_ped_shift   (in_ped_shift),
         .re_z           (in_z[COORD]),
         .re_row         (row),
@@ -363,8 +359,6 @@ module pmd_kbest_level
     typedef struct packed {
       logic [ENGINE_W-1:0]          engine;
       logic [K_W-1:0]               k;
-      mod_e                         modulation;
-      logic [3:0]                   layers;
       logic [ZERO_KEPT-1:0]         zero;
       logic [PED_SHIFT_W-1:0]       ped_shift;
       logic [K_W-1:0]               parents;
@@ -380,8 +374,6 @@ module pmd_kbest_level
         search_queue[write_index] <= '{
             engine: in_engine,
             k: in_k,
-            modulation: in_modulation,
-            layers: in_layers,
             zero: in_zero[ZERO_KEPT-1:0],
             ped_shift: in_ped_shift,
             parents: survivors,
@@ -389,28 +381,24 @@ module pmd_kbest_level
         };
       end
       if (pop) begin
-        out_engine     <= search_queue[read_index].engine;
-        out_k          <= search_queue[read_index].k;
-        out_modulation <= search_queue[read_index].modulation;
-        out_layers     <= search_queue[read_index].layers;
-        zero_held      <= search_queue[read_index].zero;
-        out_ped_shift  <= search_queue[read_index].ped_shift;
-        out_parents    <= search_queue[read_index].parents;
-        z_held         <= search_queue[read_index].z;
+        out_engine    <= search_queue[read_index].engine;
+        out_k         <= search_queue[read_index].k;
+        zero_held     <= search_queue[read_index].zero;
+        out_ped_shift <= search_queue[read_index].ped_shift;
+        out_parents   <= search_queue[read_index].parents;
+        z_held        <= search_queue[read_index].z;
       end
     end
 
     assign out_zero = NT_MAX'(zero_held);
     assign out_z    = (DEPTH * KB_Z_W)'(z_held);
   end else begin : g_last
-    assign out_engine     = '0;
-    assign out_k          = '0;
-    assign out_modulation = MOD_QPSK;
-    assign out_layers     = '0;
-    assign out_zero       = '0;
-    assign out_ped_shift  = '0;
-    assign out_parents    = '0;
-    assign out_z          = '0;
+    assign out_engine    = '0;
+    assign out_k         = '0;
+    assign out_zero      = '0;
+    assign out_ped_shift = '0;
+    assign out_parents   = '0;
+    assign out_z         = '0;
   end
 
 endmodule

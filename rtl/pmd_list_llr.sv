@@ -12,7 +12,6 @@ module pmd_list_llr
 
     pmd_kbest_list_if.sink in,
     pmd_grp_param_if.sink  param,
-    pmd_grp_info_if.sink   info,
     pmd_llr_if.source      out,
 
     output logic busy
@@ -33,8 +32,6 @@ module pmd_list_llr
   localparam int unsigned STORE_W = RECIP_Z_W + SCALE_SHIFT_W + 4 * PAM_MAX + 4 * Q_MAX;
 
   // Group settings per context
-  logic        [              3:0]              ctx_layers      [  CTX];
-  mod_e                                         ctx_modulation  [  CTX];
   logic        [      STORE_W-1:0]              store_write;
   logic        [      STORE_W-1:0]              store_read;
   logic        [    RECIP_Z_W-1:0]              read_scale;
@@ -133,14 +130,6 @@ module pmd_list_llr
     return LI_W'(wide);
   endfunction
 
-  // Keep each context's group settings
-  always_ff @(posedge clk) begin
-    if (info.valid) begin
-      ctx_layers[info.ctx]     <= info.layers;
-      ctx_modulation[info.ctx] <= info.modulation;
-    end
-  end
-
   assign store_write = {param.scale[0], param.scale_shift[0], param.axis_label, param.bit_map};
 
   // Read the scale and labels while the header is on its way
@@ -164,8 +153,6 @@ module pmd_list_llr
     for (int lane = 0; lane < LANES; lane++) begin
       if (in.start[lane]) begin
         lane_tag[lane]        <= in.hdr_tag;
-        lane_layers[lane]     <= ctx_layers[in.hdr_tag.ctx];
-        lane_bits[lane]       <= 3'(bits_per_symbol(ctx_modulation[in.hdr_tag.ctx]));
         lane_scale[lane]      <= read_scale;
         lane_shift[lane]      <= read_shift;
         lane_axis_label[lane] <= read_axis_label;
@@ -186,6 +173,14 @@ module pmd_list_llr
         slot_last[lane]  <= in.last[lane];
         slot_valid[lane] <= in.valid[lane];
       end
+    end
+  end
+
+  // Decode the lane's layers and bits per symbol from its tag
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      lane_layers[lane] = lane_tag[lane].layers;
+      lane_bits[lane]   = 3'(bits_per_symbol(lane_tag[lane].modulation));
     end
   end
 

@@ -9,7 +9,6 @@ module pmd_lmmse_llr
     input logic rst_n,
     pmd_vec_if.sink in,
     pmd_grp_param_if.sink param,
-    pmd_grp_info_if.sink info,
     pmd_llr_if.source out
 );
 
@@ -67,10 +66,6 @@ module pmd_lmmse_llr
     logic [NT_MAX-1:0][RECIP_Z_W-1:0]     scale;
     logic [NT_MAX-1:0][BETA_W-1:0]        beta;
   } group_word_t;
-
-  // Group information by context
-  mod_e                            ctx_modulation[          CTX];
-  logic        [              3:0] ctx_layers    [          CTX];
 
   // Group parameter store
   group_word_t                     store_write;
@@ -132,14 +127,6 @@ module pmd_lmmse_llr
   logic                            out_valid;
   re_tag_t                         out_tag;
   logic signed [         LI_W-1:0] out_llr       [       NT_MAX] [        Q_MAX];
-
-  // Copy group information at allocation
-  always_ff @(posedge clk) begin
-    if (info.valid) begin
-      ctx_modulation[info.ctx] <= info.modulation;
-      ctx_layers[info.ctx]     <= info.layers;
-    end
-  end
 
   // Store group parameters when the context is ready
   always_comb begin
@@ -258,7 +245,7 @@ module pmd_lmmse_llr
       level_above[k] = SCALED_W'(s1_multiple[k]) + SCALED_W'(LEVEL_HALF);
       level_below[k] = SCALED_W'(LEVEL_HALF) - SCALED_W'(s1_multiple[k]);
     end
-    levels = pam_levels(ctx_modulation[stage_slot[1].tag.ctx]);
+    levels = pam_levels(stage_slot[1].tag.modulation);
     half   = levels >> 1;
     for (int m = 0; m < PAM_MAX; m++) begin
       if (m < half) begin
@@ -437,8 +424,8 @@ module pmd_lmmse_llr
     map_entry_t entry;
     logic [3:0] layers;
     int unsigned bits;
-    layers = ctx_layers[stage_slot[STAGES].tag.ctx];
-    bits   = bits_per_symbol(ctx_modulation[stage_slot[STAGES].tag.ctx]);
+    layers = stage_slot[STAGES].tag.layers;
+    bits   = bits_per_symbol(stage_slot[STAGES].tag.modulation);
     for (int b = 0; b < Q_MAX; b++) begin
       entry = stage_slot[STAGES].bit_map[b];
       if (b >= bits || 4'(stage_slot[STAGES].layer) >= layers || entry.index == 2'd3) begin

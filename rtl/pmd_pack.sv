@@ -34,8 +34,6 @@ module pmd_pack
   logic       [   GROUP_IDX_W-1:0] ctx_group_index    [    CTX];
   logic                            ctx_job_last       [    CTX];
   logic                            ctx_malformed      [    CTX];
-  logic       [               3:0] ctx_layers         [    CTX];
-  logic       [               2:0] ctx_bits           [    CTX];
   logic       [    RE_BYTES_W-1:0] ctx_re_bytes       [    CTX];
   logic       [        GAIN_W-1:0] ctx_gain           [    CTX];
   logic       [        CLIP_W-1:0] ctx_clip           [    CTX];
@@ -45,6 +43,8 @@ module pmd_pack
   logic                            ctx_sigma_zero     [    CTX];
   logic                            ctx_input_sat      [    CTX];
   logic       [        NT_MAX-1:0] ctx_zero_layer     [    CTX];
+  logic                            ctx_zero_flag      [    CTX];
+  logic                            info_zero_flag;
 
   // Group parameters by context
   logic       [       LAYER_W-1:0] ctx_perm           [    CTX] [NT_MAX];
@@ -84,6 +84,16 @@ module pmd_pack
   logic       [         CTX_W-1:0] tail_ctx;
   logic                            status_offered;
 
+  // Flag a zero-energy layer among the group's layers for the status word
+  always_comb begin
+    info_zero_flag = 1'b0;
+    for (int layer = 0; layer < NT_MAX; layer++) begin
+      if (4'(layer) < info.layers && info.zero_layer[layer]) begin
+        info_zero_flag = 1'b1;
+      end
+    end
+  end
+
   // Copy group information at allocation
   always_ff @(posedge clk) begin
     if (info.valid) begin
@@ -92,8 +102,6 @@ module pmd_pack
       ctx_group_index[info.ctx] <= info.group_index;
       ctx_job_last[info.ctx] <= info.job_last;
       ctx_malformed[info.ctx] <= info.malformed;
-      ctx_layers[info.ctx] <= info.layers;
-      ctx_bits[info.ctx] <= 3'(bits_per_symbol(info.modulation));
       ctx_re_bytes[info.ctx] <= RE_BYTES_W'(info.layers) * RE_BYTES_W'(bits_per_symbol(
           info.modulation
       ));
@@ -105,6 +113,7 @@ module pmd_pack
       ctx_sigma_zero[info.ctx] <= info.sigma_zero;
       ctx_input_sat[info.ctx] <= info.input_sat;
       ctx_zero_layer[info.ctx] <= info.zero_layer;
+      ctx_zero_flag[info.ctx] <= info_zero_flag;
     end
   end
 
@@ -198,8 +207,6 @@ module pmd_pack
       .lookup_ctx      (lookup_ctx[0]),
       .gain            (ctx_gain[lookup_ctx[0]]),
       .clip            (ctx_clip[lookup_ctx[0]]),
-      .layers          (ctx_layers[lookup_ctx[0]]),
-      .bits            (ctx_bits[lookup_ctx[0]]),
       .zero_layer      (ctx_zero_layer[lookup_ctx[0]]),
       .perm            (ctx_perm[lookup_ctx[0]]),
       .write_valid     (write_valid[0]),
@@ -219,8 +226,6 @@ module pmd_pack
       .lookup_ctx      (lookup_ctx[1]),
       .gain            (ctx_gain[lookup_ctx[1]]),
       .clip            (ctx_clip[lookup_ctx[1]]),
-      .layers          (ctx_layers[lookup_ctx[1]]),
-      .bits            (ctx_bits[lookup_ctx[1]]),
       .zero_layer      (ctx_zero_layer[lookup_ctx[1]]),
       .perm            (ctx_perm[lookup_ctx[1]]),
       .write_valid     (write_valid[1]),
@@ -277,11 +282,7 @@ module pmd_pack
     drain_flags.input_sat      = ctx_input_sat[drain_ctx];
     drain_flags.kbest          = ctx_kbest[drain_ctx];
     drain_flags.recip_sat      = ctx_recip_sat[drain_ctx];
-    for (int layer = 0; layer < NT_MAX; layer++) begin
-      if (4'(layer) < ctx_layers[drain_ctx] && ctx_zero_layer[drain_ctx][layer]) begin
-        drain_flags.zero_layer = 1'b1;
-      end
-    end
+    drain_flags.zero_layer     = ctx_zero_flag[drain_ctx];
   end
 
   pmd_pack_drain #(

@@ -17,8 +17,6 @@ module pmd_pack_convert
     output logic [  CTX_W-1:0] lookup_ctx,
     input  logic [ GAIN_W-1:0] gain,
     input  logic [ CLIP_W-1:0] clip,
-    input  logic [        3:0] layers,
-    input  logic [        2:0] bits,
     input  logic [ NT_MAX-1:0] zero_layer,
     input  logic [LAYER_W-1:0] perm      [NT_MAX],
 
@@ -55,6 +53,9 @@ module pmd_pack_convert
   logic        [         CTX_W-1:0] hold_ctx;
   logic        [         ROB_W-1:0] hold_seq;
   logic        [               4:0] hold_y_overflow;
+  logic        [               3:0] hold_layers;
+  mod_e                             hold_modulation;
+  logic        [               2:0] bits;
   logic signed [          LI_W-1:0] hold_llr         [NT_MAX] [Q_MAX];
   logic                             hold_missing     [NT_MAX] [Q_MAX];
   logic        [       LAYER_W-1:0] issue_original;
@@ -88,6 +89,8 @@ module pmd_pack_convert
       hold_ctx        <= source.tag.ctx;
       hold_seq        <= source.tag.seq;
       hold_y_overflow <= source.tag.y_overflow;
+      hold_layers     <= source.tag.layers;
+      hold_modulation <= source.tag.modulation;
       hold_llr        <= source.llr;
       hold_missing    <= source.missing;
     end
@@ -108,10 +111,11 @@ module pmd_pack_convert
 
   // Look up the layer's place in the group
   assign lookup_ctx            = hold_ctx;
+  assign bits                  = 3'(bits_per_symbol(hold_modulation));
   assign issue_original        = perm[issue_layer];
   assign issue_slot.first      = issue_layer == '0;
   assign issue_slot.last       = 32'(issue_layer) == NT_MAX - 1;
-  assign issue_slot.active     = 4'(issue_layer) < layers;
+  assign issue_slot.active     = 4'(issue_layer) < hold_layers;
   assign issue_slot.zero       = zero_layer[issue_original];
   assign issue_slot.base       = BASE_W'(issue_original) * BASE_W'(bits);
   assign issue_slot.bits       = bits;

@@ -298,6 +298,8 @@ package pmd_pkg;
 
   // Tag carried with every RE
   typedef struct packed {
+    logic [3:0]            layers;
+    mod_e                  modulation;
     logic [CTX_W-1:0]      ctx;
     logic [ROB_W-1:0]      seq;
     logic [RE_COUNT_W-1:0] re_index;

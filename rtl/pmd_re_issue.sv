@@ -38,6 +38,8 @@ module pmd_re_issue #(
   logic        [   RE_COUNT_W-1:0] re_count     [  CTX];
   logic        [      SHIFT_W-1:0] shift        [  CTX];
   logic        [       SLOT_W-1:0] slot         [  CTX];
+  logic        [              3:0] layers       [  CTX];
+  mod_e                            modulation   [  CTX];
 
   // Issue state
   logic        [        CTX_W-1:0] current;
@@ -105,11 +107,13 @@ module pmd_re_issue #(
 
   always_ff @(posedge clk) begin
     if (info.valid) begin
-      malformed[info.ctx] <= info.malformed;
-      re_count[info.ctx]  <= info.re_count;
-      shift[info.ctx]     <= SHIFT_W'(info.exponent) + SHIFT_W'(mod_shift(info.modulation));
-      slow[info.ctx]      <= 32'(info.k) > K_FAST_MAX;
-      slot[info.ctx]      <= info.slot;
+      malformed[info.ctx]  <= info.malformed;
+      re_count[info.ctx]   <= info.re_count;
+      shift[info.ctx]      <= SHIFT_W'(info.exponent) + SHIFT_W'(mod_shift(info.modulation));
+      slow[info.ctx]       <= 32'(info.k) > K_FAST_MAX;
+      slot[info.ctx]       <= info.slot;
+      layers[info.ctx]     <= info.layers;
+      modulation[info.ctx] <= info.modulation;
     end
     if (param.valid) begin
       kbest[param.ctx] <= param.kbest;
@@ -224,6 +228,8 @@ module pmd_re_issue #(
       stage1_tag.first      <= re_index == '0;
       stage1_tag.last       <= last;
       stage1_tag.kbest      <= kbest[current];
+      stage1_tag.layers     <= layers[current];
+      stage1_tag.modulation <= modulation[current];
       stage1_tag.y_overflow <= '0;
       stage1_shift          <= shift[current];
     end

@@ -9,8 +9,6 @@ bind pmd_lmmse_llr pmd_lmmse_llr_checker #(
     .in_tag     (in.tag),
     .in_x_re    (in.x_re),
     .in_x_im    (in.x_im),
-    .info_valid (info.valid),
-    .info_ctx   (info.ctx),
     .param_valid(param.valid),
     .param_ctx  (param.ctx),
     .out_valid  (out.valid),

@@ -12,8 +12,6 @@ module pmd_lmmse_llr_checker
     input re_tag_t                  in_tag,
     input logic signed [KB_Z_W-1:0] in_x_re    [NT_MAX],
     input logic signed [KB_Z_W-1:0] in_x_im    [NT_MAX],
-    input logic                     info_valid,
-    input logic        [ CTX_W-1:0] info_ctx,
     input logic                     param_valid,
     input logic        [ CTX_W-1:0] param_ctx,
     input logic                     out_valid,
@@ -96,6 +94,12 @@ module pmd_lmmse_llr_checker
   assert property (accept |-> x_in_range)
   else $error("x of an LMMSE RE beyond %0d bits", X_W);
 
+  // Layer count and modulation of the group come with the tag
+  a_tag_group :
+  assert property (accept |-> in_tag.layers != '0 && 32'(in_tag.layers) <= NT_MAX &&
+      in_tag.modulation inside {MOD_QPSK, MOD_QAM16, MOD_QAM64})
+  else $error("RE tag with %0d layers and modulation %0d", in_tag.layers, in_tag.modulation);
+
   // Fixed latency, tag carried through
   a_latency :
   assert property (out_valid == accept_delay[LATENCY-1])
@@ -116,11 +120,6 @@ module pmd_lmmse_llr_checker
   assert property (param_valid |->
       in_flight[param_ctx] == FLIGHT_W'(out_valid && out_tag.ctx == param_ctx))
   else $error("parameters of context %0d rewritten with REs in flight", param_ctx);
-
-  a_info_not_in_flight :
-  assert property (info_valid |->
-      in_flight[info_ctx] == FLIGHT_W'(out_valid && out_tag.ctx == info_ctx))
-  else $error("information of context %0d rewritten with REs in flight", info_ctx);
 
   c_back_to_back :
   cover property (accept ##NT_MAX accept);

@@ -7,23 +7,27 @@ module pmd_re_issue_checker #(
     input logic rst_n,
 
     // Broadcasts and releases
-    input logic                       info_valid,
-    input logic [ pmd_pkg::CTX_W-1:0] info_ctx,
-    input logic                       info_malformed,
-    input logic [pmd_pkg::SLOT_W-1:0] info_slot,
-    input logic                       param_valid,
-    input logic [ pmd_pkg::CTX_W-1:0] param_ctx,
-    input logic                       rob_free,
+    input logic                                info_valid,
+    input logic          [ pmd_pkg::CTX_W-1:0] info_ctx,
+    input logic                                info_malformed,
+    input logic          [pmd_pkg::SLOT_W-1:0] info_slot,
+    input logic          [                3:0] info_layers,
+    input pmd_pkg::mod_e                       info_modulation,
+    input logic                                param_valid,
+    input logic          [ pmd_pkg::CTX_W-1:0] param_ctx,
+    input logic                                rob_free,
 
     // Issued REs
-    input logic                      re_valid,
-    input logic [pmd_pkg::CTX_W-1:0] re_ctx,
-    input logic                      re_last,
-    input logic [  pmd_pkg::CTX-1:0] held,
-    input logic                      issue,
-    input logic                      cut,
-    input logic [pmd_pkg::CTX_W-1:0] current,
-    input logic [pmd_pkg::SLOTS-1:0] job_aborted,
+    input logic                               re_valid,
+    input logic          [pmd_pkg::CTX_W-1:0] re_ctx,
+    input logic                               re_last,
+    input logic          [               3:0] re_layers,
+    input pmd_pkg::mod_e                      re_modulation,
+    input logic          [  pmd_pkg::CTX-1:0] held,
+    input logic                               issue,
+    input logic                               cut,
+    input logic          [pmd_pkg::CTX_W-1:0] current,
+    input logic          [pmd_pkg::SLOTS-1:0] job_aborted,
 
     // RE buffer
     input logic [pmd_pkg::RE_BUF_W:0] read_pointer,
@@ -38,6 +42,8 @@ module pmd_re_issue_checker #(
   logic [CTX-1:0] malformed;
   logic [CTX-1:0] parameters;
   logic [SLOT_W-1:0] ctx_slot[CTX];
+  logic [3:0] ctx_layers[CTX];
+  mod_e ctx_modulation[CTX];
 
   // Cut contexts, delayed past the three issue stages so that REs in flight still match
   logic [2:0] cut_delay;
@@ -86,7 +92,9 @@ module pmd_re_issue_checker #(
     end
     if (info_valid) begin
       malformed[info_ctx] <= info_malformed;
-      ctx_slot[info_ctx]  <= info_slot;
+      ctx_slot[info_ctx] <= info_slot;
+      ctx_layers[info_ctx] <= info_layers;
+      ctx_modulation[info_ctx] <= info_modulation;
     end
     cut_ctx_delay[0] <= current;
     cut_ctx_delay[1] <= cut_ctx_delay[0];
@@ -106,6 +114,18 @@ module pmd_re_issue_checker #(
   a_not_malformed :
   assert property (re_valid |-> allocated[re_ctx] && !malformed[re_ctx])
   else $error("RE of context %0d, which holds no group with REs", re_ctx);
+
+  // Layer count and modulation in the tag, which the detectors and the packer read
+  a_tag_group :
+  assert property (re_valid |-> re_layers == ctx_layers[re_ctx] &&
+      re_modulation == ctx_modulation[re_ctx])
+  else
+    $error(
+        "RE of context %0d tagged with %0d layers and modulation %0d",
+        re_ctx,
+        re_layers,
+        re_modulation
+    );
 
   a_parameters_of_group :
   assert property (param_valid |-> allocated[param_ctx] && !malformed[param_ctx])

@@ -5,7 +5,17 @@ CTX = 32
 ROB_DEPTH = 64
 
 # Fields of re_tag_t, least significant first
-TAG_FIELDS = (("y_overflow", 5), ("kbest", 1), ("last", 1), ("first", 1), ("re_index", 6), ("seq", 6), ("ctx", 5))
+TAG_FIELDS = (
+    ("y_overflow", 5),
+    ("kbest", 1),
+    ("last", 1),
+    ("first", 1),
+    ("re_index", 6),
+    ("seq", 6),
+    ("ctx", 5),
+    ("modulation", 2),
+    ("layers", 4),
+)
 
 
 def pack_tag(**fields):

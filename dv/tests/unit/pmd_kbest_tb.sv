@@ -25,8 +25,6 @@ module pmd_kbest_tb
 
     input logic              info_valid,
     input logic [ CTX_W-1:0] info_ctx,
-    input logic [       3:0] info_layers,
-    input logic [       1:0] info_modulation,
     input logic [   K_W-1:0] info_k,
     input logic [NT_MAX-1:0] info_zero_layer,
 
@@ -120,8 +118,8 @@ module pmd_kbest_tb
   assign info.group_index     = '0;
   assign info.job_last        = 1'b0;
   assign info.malformed       = 1'b0;
-  assign info.layers          = info_layers;
-  assign info.modulation      = mod_e'(info_modulation);
+  assign info.layers          = '0;
+  assign info.modulation      = MOD_QPSK;
   assign info.k               = info_k;
   assign info.gain            = '0;
   assign info.clip            = '0;
@@ -201,7 +199,6 @@ module pmd_kbest_tb
       .rst_n(rst_n),
       .in   (final_list),
       .param(param),
-      .info (info),
       .out  (detector),
       .busy (list_busy)
   );

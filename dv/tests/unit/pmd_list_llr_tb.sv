@@ -23,11 +23,6 @@ module pmd_list_llr_tb
     input logic                           in_next_hdr_valid,
     input logic [              CTX_W-1:0] in_next_ctx,
 
-    input logic             info_valid,
-    input logic [CTX_W-1:0] info_ctx,
-    input logic [      3:0] info_layers,
-    input logic [      1:0] info_modulation,
-
     input logic                     param_valid,
     input logic [        CTX_W-1:0] param_ctx,
     input logic [    RECIP_Z_W-1:0] param_scale,
@@ -46,13 +41,6 @@ module pmd_list_llr_tb
       .NT_MAX(NT_MAX),
       .LANES (LANES)
   ) final_list (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-
-  pmd_grp_info_if #(
-      .NT_MAX(NT_MAX)
-  ) info (
       .clk  (clk),
       .rst_n(rst_n)
   );
@@ -87,26 +75,6 @@ module pmd_list_llr_tb
   assign final_list.hdr_tag   = re_tag_t'(in_hdr_tag);
   assign final_list.next_hdr_valid = in_next_hdr_valid;
   assign final_list.next_ctx = in_next_ctx;
-
-  // Drive the group information broadcast
-  assign info.valid           = info_valid;
-  assign info.ctx             = info_ctx;
-  assign info.slot            = '0;
-  assign info.job_id          = '0;
-  assign info.group_index     = '0;
-  assign info.job_last        = 1'b0;
-  assign info.malformed       = 1'b0;
-  assign info.layers          = info_layers;
-  assign info.modulation      = mod_e'(info_modulation);
-  assign info.k               = '0;
-  assign info.gain            = '0;
-  assign info.clip            = '0;
-  assign info.re_count        = '0;
-  assign info.exponent        = '0;
-  assign info.input_sat_count = '0;
-  assign info.sigma_zero      = 1'b0;
-  assign info.input_sat       = 1'b0;
-  assign info.zero_layer      = '0;
 
   // Drive the group parameter broadcast, with other layers' scales that must be ignored
   assign param.valid          = param_valid;
@@ -144,7 +112,6 @@ module pmd_list_llr_tb
       .rst_n(rst_n),
       .in   (final_list),
       .param(param),
-      .info (info),
       .out  (detector),
       .busy (busy)
   );

@@ -14,11 +14,6 @@ module pmd_lmmse_llr_tb
     input logic [  NT_MAX*KB_Z_W-1:0] in_x_re,
     input logic [  NT_MAX*KB_Z_W-1:0] in_x_im,
 
-    input logic             info_valid,
-    input logic [CTX_W-1:0] info_ctx,
-    input logic [      3:0] info_layers,
-    input logic [      1:0] info_modulation,
-
     input logic                            param_valid,
     input logic [               CTX_W-1:0] param_ctx,
     input logic [       NT_MAX*BETA_W-1:0] param_beta,
@@ -36,13 +31,6 @@ module pmd_lmmse_llr_tb
   pmd_vec_if #(
       .NT_MAX(NT_MAX)
   ) vec (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
-
-  pmd_grp_info_if #(
-      .NT_MAX(NT_MAX)
-  ) info (
       .clk  (clk),
       .rst_n(rst_n)
   );
@@ -72,26 +60,6 @@ module pmd_lmmse_llr_tb
       vec.x_im[layer] = in_x_im[layer*KB_Z_W+:KB_Z_W];
     end
   end
-
-  // Drive the group information broadcast
-  assign info.valid           = info_valid;
-  assign info.ctx             = info_ctx;
-  assign info.slot            = '0;
-  assign info.job_id          = '0;
-  assign info.group_index     = '0;
-  assign info.job_last        = 1'b0;
-  assign info.malformed       = 1'b0;
-  assign info.layers          = info_layers;
-  assign info.modulation      = mod_e'(info_modulation);
-  assign info.k               = '0;
-  assign info.gain            = '0;
-  assign info.clip            = '0;
-  assign info.re_count        = '0;
-  assign info.exponent        = '0;
-  assign info.input_sat_count = '0;
-  assign info.sigma_zero      = 1'b0;
-  assign info.input_sat       = 1'b0;
-  assign info.zero_layer      = '0;
 
   // Drive the group parameter broadcast
   assign param.valid          = param_valid;
@@ -128,7 +96,6 @@ module pmd_lmmse_llr_tb
       .rst_n(rst_n),
       .in   (vec),
       .param(param),
-      .info (info),
       .out  (detector)
   );
 

@@ -78,6 +78,8 @@ module pmd_mve_tb
   // Drive the RE issue side
   assign re.valid = re_valid;
   assign re.tag = '{
+          layers: 4'd0,
+          modulation: MOD_QPSK,
           ctx: re_ctx,
           seq: re_seq,
           re_index: re_index,

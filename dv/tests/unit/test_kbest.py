@@ -266,8 +266,6 @@ class Bench:
         layer_w = max(1, (self.nt_max - 1).bit_length())
         dut.info_valid.value = 1
         dut.info_ctx.value = ctx
-        dut.info_layers.value = group["layers"]
-        dut.info_modulation.value = group["modulation"]
         dut.info_k.value = group["k"]
         dut.info_zero_layer.value = pack(group["zero_layer"][: self.nt_max], 1)
         await self.step()
@@ -332,6 +330,8 @@ class Bench:
             "last": self.rng.randrange(2),
             "kbest": 1,
             "y_overflow": self.rng.randrange(32),
+            "modulation": group["modulation"],
+            "layers": group["layers"],
         }
         levels, llr, missing = model_re(group, z_re, z_im)
         self.expected[self.seq] = {

@@ -124,8 +124,7 @@ class Bench:
 
     async def start(self):
         dut = self.dut
-        for name in ("in_start", "in_last", "in_valid", "in_hdr_valid", "in_next_hdr_valid", "info_valid",
-                     "param_valid"):
+        for name in ("in_start", "in_last", "in_valid", "in_hdr_valid", "in_next_hdr_valid", "param_valid"):
             getattr(dut, name).value = 0
         dut.in_next_ctx.value = 0
         dut.in_ped.value = 0
@@ -145,7 +144,6 @@ class Bench:
 
     def drive(self):
         dut = self.dut
-        dut.info_valid.value = 0
         dut.param_valid.value = 0
         slots = self.timeline.pop(self.cycle, {})
         start = last = valid = 0
@@ -177,10 +175,6 @@ class Bench:
         while any(entry["tag"]["ctx"] == ctx for entry in self.expected.values()):
             await self.step()
         axis_word, map_word = label_words(self.rng, group["axis_label"], group["bit_map"])
-        dut.info_valid.value = 1
-        dut.info_ctx.value = ctx
-        dut.info_layers.value = group["layers"]
-        dut.info_modulation.value = group["modulation"]
         dut.param_valid.value = 1
         dut.param_ctx.value = ctx
         dut.param_scale.value = group["scale"]
@@ -205,7 +199,8 @@ class Bench:
             await self.step()
             begin = max(begin, self.cycle + 2)
         tag = {"ctx": ctx, "seq": self.seq, "re_index": self.rng.randrange(48), "first": self.rng.randrange(2),
-               "last": self.rng.randrange(2), "kbest": 1, "y_overflow": self.rng.randrange(32)}
+               "last": self.rng.randrange(2), "kbest": 1, "y_overflow": self.rng.randrange(32),
+               "modulation": group["modulation"], "layers": group["layers"]}
         for index in range(slots):
             present = index in candidates
             ped, path = candidates[index] if present else (self.rng.randrange(1 << PED_W),
@@ -358,7 +353,6 @@ def test_list_llr(build):
         toplevel="pmd_list_llr_tb",
         sources=[
             "rtl/pmd_pkg.sv",
-            "rtl/pmd_grp_info_if.sv",
             "rtl/pmd_grp_param_if.sv",
             "rtl/pmd_llr_if.sv",
             "rtl/pmd_kbest_list_if.sv",

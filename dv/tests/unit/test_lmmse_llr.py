@@ -127,7 +127,7 @@ class Bench:
 
     async def start(self):
         dut = self.dut
-        for name in ("in_valid", "info_valid", "param_valid"):
+        for name in ("in_valid", "param_valid"):
             getattr(dut, name).value = 0
         dut.in_tag.value = 0
         dut.in_x_re.value = 0
@@ -148,13 +148,9 @@ class Bench:
         return any(entry[0]["ctx"] == ctx for entry in self.expected)
 
     def drive_group(self, ctx, group):
-        """Broadcast a context's information and parameters in this cycle."""
+        """Broadcast a context's parameters in this cycle."""
         dut = self.dut
         axis_word, map_word = label_words(self.rng, group["axis_label"], group["bit_map"])
-        dut.info_valid.value = 1
-        dut.info_ctx.value = ctx
-        dut.info_layers.value = group["layers"]
-        dut.info_modulation.value = group["modulation"]
         dut.param_valid.value = 1
         dut.param_ctx.value = ctx
         dut.param_beta.value = pack_signed(group["beta"], BETA_W)
@@ -178,6 +174,8 @@ class Bench:
             "last": self.rng.randrange(2),
             "kbest": int(kbest),
             "y_overflow": self.rng.randrange(32),
+            "modulation": group["modulation"],
+            "layers": group["layers"],
         }
         dut.in_valid.value = 1
         dut.in_tag.value = pack_tag(**tag)
@@ -190,7 +188,6 @@ class Bench:
 
     def idle(self):
         self.dut.in_valid.value = 0
-        self.dut.info_valid.value = 0
         self.dut.param_valid.value = 0
 
     async def step(self):
@@ -342,7 +339,6 @@ def test_lmmse_llr(build):
         sources=[
             "rtl/pmd_pkg.sv",
             "rtl/pmd_vec_if.sv",
-            "rtl/pmd_grp_info_if.sv",
             "rtl/pmd_grp_param_if.sv",
             "rtl/pmd_llr_if.sv",
             "rtl/pmd_ram_1r1w_tile.sv",

@@ -356,6 +356,8 @@ class Bench:
                         last=int(re_index == group.re_count - 1),
                         kbest=int(group.kbest),
                         y_overflow=y_overflow,
+                        modulation=group.modulation,
+                        layers=group.layers,
                     )
                     source = int(group.kbest)
                     arrivals[source].append((self.cycle + self.latency[source], tag, llr, missing))
