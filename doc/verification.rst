@@ -40,8 +40,8 @@ Unit tests
 ----------
 
 Each hard unit has a testbench of its own in ``dv/tests/unit``, run for the handset and
-the CPE parameters. The ingest, packer and register file benches also run the handset
-parameters without the DMA, as ``pmd_top_hs`` builds these units.
+the CPE parameters. The ingest, packer, register file and job queue benches also run the
+handset parameters without the DMA, as ``pmd_top_hs`` builds these units.
 
 ======================= ====================================================================
 Test                    Stimulus and checks
@@ -92,32 +92,38 @@ Test                    Stimulus and checks
 Builds without the DMA
 ~~~~~~~~~~~~~~~~~~~~~~
 
-``pmd_ingest``, ``pmd_pack`` and ``pmd_regs`` take a ``DMA`` parameter, which is clear in
-the handset top. Their benches build each unit three times, and the pytest ID names the
-build (for example ``test_pack[hs_nodma]``).
+``pmd_ingest``, ``pmd_pack``, ``pmd_regs`` and ``pmd_job_queue`` take a ``DMA`` parameter,
+which is clear in the handset top. Their benches build each unit three times, and the
+pytest ID names the build (for example ``test_pack[hs_nodma]``).
 
-=============== ======================= ===================
-Bench           Builds with the DMA     Build without it
-=============== ======================= ===================
-``test_ingest`` ``handset``, ``cpe``    ``handset_nodma``
-``test_pack``   ``hs``, ``cpe``         ``hs_nodma``
-``test_regs``   ``handset``, ``cpe``    ``handset_nodma``
-=============== ======================= ===================
+=================== ======================= ===================
+Bench               Builds with the DMA     Build without it
+=================== ======================= ===================
+``test_ingest``     ``handset``, ``cpe``    ``handset_nodma``
+``test_pack``       ``hs``, ``cpe``         ``hs_nodma``
+``test_regs``       ``handset``, ``cpe``    ``handset_nodma``
+``test_job_queue``  ``handset``, ``cpe``    ``handset_nodma``
+=================== ======================= ===================
 
 The build without the DMA runs every case of its bench that needs no DMA, with the same
 model and expectations. Where the specification gives the DMA inputs no effect, the model
 applies that: a read-error mark is ignored, the packer's slot and group index are zero on
 every beat, and a fault of the DMA source is not captured or counted and does not set the
-FAULT cause. The cases below are not run without the DMA, because each one tests a DMA
+FAULT cause. The job queue bench sends no BUS_ERROR group status without the DMA, because
+no unit of that build reports one. The cases below are not run without the DMA, because each one tests a DMA
 feature that this build leaves out.
 
-==================================== ==============================================================
-Case                                 DMA feature
-==================================== ==============================================================
-``test_ingest`` ``read_error_marks`` Read-error mark on the input streams
-``test_ingest`` ``abort_flush``      Ingest flush after an abort, with a next job that reuses the ID
-``test_pack`` ``read_error_groups``  Read-error bit of a packer context and BUS_ERROR status
-==================================== ==============================================================
+========================================= ==============================================================
+Case                                      DMA feature
+========================================= ==============================================================
+``test_ingest`` ``read_error_marks``      Read-error mark on the input streams
+``test_ingest`` ``abort_flush``           Ingest flush after an abort, with a next job that reuses the ID
+``test_pack`` ``read_error_groups``       Read-error bit of a packer context and BUS_ERROR status
+``test_job_queue``                        A status on its way to memory, which holds the record of a
+``cut_job_waits_for_status_in_flight``    job cut by an abort
+``test_job_queue``                        A last status beat that has left the core but is not yet
+``abort_after_last_beat_left``            retired, which an abort must not find
+========================================= ==============================================================
 
 These cases run only without the DMA:
 
@@ -139,6 +145,9 @@ Case                                         Check
                                              ``irq`` at zero, and beside an ingest fault with a
                                              higher code only the ingest fault is captured and
                                              counted
+``test_job_queue``                           A job cut by an abort is recorded as soon as its
+``cut_job_ignores_pending_input``            last context is free, with the pending input held
+                                             high on every slot
 ============================================ ======================================================
 
 ``abort_without_flush`` uses a new job ID for the next job. A packet of the aborted job
@@ -408,8 +417,8 @@ AXI, as given in the header of each ``.sby`` file.
 Proof                       Unit and sizes           Depth Properties
 =========================== ======================== ===== ========================================
 ``pmd_job_queue.sby``       ``pmd_job_queue``,       2     Every accepted submit yields exactly one
-                            handset and CPE                completion record, in submit order, with
-                                                           its code and bad-group count
+                            handset without the            completion record, in submit order, with
+                            DMA and CPE with it            its code and bad-group count
 ``pmd_dma_write.sby``       ``pmd_dma_write``, four  3     Every group opened retires exactly once,
                             entries, 64-word buffer        in group order, never before its status
                                                            block's write response and within one
@@ -441,6 +450,13 @@ Proof                       Unit and sizes           Depth Properties
                                                            over-committed and no beat arrives
                                                            without space reserved for it
 =========================== ======================== ===== ========================================
+
+The job queue proof of the handset build has no DMA, so no group status is BUS_ERROR and
+no status is pending on its way to memory. It also assumes the packer's timing: the status
+of a job's last beat arrives in the first cycle in which that beat is no longer offered.
+That is why the handset queue needs no record of an offered last beat. The same rule is an
+assertion of ``pmd_job_queue_checker`` in every simulation without the DMA, the handset top
+included.
 
 All DMA proofs run at the design's own sizes, and only the stream cover task uses a
 16-beat buffer and packets of up to 3 beats to reach its cover points sooner. The write

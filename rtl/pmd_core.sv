@@ -227,7 +227,8 @@ module pmd_core
   pmd_job_queue #(
       .NR    (NR),
       .NT_MAX(NT_MAX),
-      .CPE   (CPE)
+      .CPE   (CPE),
+      .DMA   (CPE)
   ) u_job_queue (
       .clk      (clk),
       .rst_n    (rst_n),

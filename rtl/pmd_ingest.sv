@@ -551,7 +551,8 @@ module pmd_ingest #(
   pmd_normalize #(
       .NR    (NR),
       .NT_MAX(NT_MAX),
-      .Y_W   (Y_W)
+      .Y_W   (Y_W),
+      .DMA   (DMA)
   ) u_normalize (
       .clk               (clk),
       .rst_n             (rst_n),

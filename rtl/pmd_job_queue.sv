@@ -5,7 +5,8 @@ module pmd_job_queue
 #(
     parameter int unsigned NR     = NR_HS,
     parameter int unsigned NT_MAX = NT_MAX_HS,
-    parameter bit          CPE    = 1'b0
+    parameter bit          CPE    = 1'b0,
+    parameter bit          DMA    = 1'b0
 ) (
     input logic               clk,
     input logic               rst_n,
@@ -46,6 +47,7 @@ module pmd_job_queue
   logic        [        SLOTS-1:0] at_ingest;
   logic        [        SLOTS-1:0] input_cut;
   logic        [        SLOTS-1:0] last_beat_seen;
+  logic        [        SLOTS-1:0] status_waiting;
 
   // Order pointers, one wrap bit above the slot index
   pointer_t                        alloc_ptr;
@@ -193,7 +195,7 @@ module pmd_job_queue
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
       cut_drained[slot] = slot_running[slot] && input_cut[slot] && !abort_bus.slot_busy[slot] &&
-          !status.pending[slot];
+          !status_waiting[slot];
     end
   end
 
@@ -256,10 +258,8 @@ module pmd_job_queue
       aborted         <= '0;
       group_malformed <= '0;
       group_aborted   <= '0;
-      group_bus_error <= '0;
       at_ingest       <= '0;
       input_cut       <= '0;
-      last_beat_seen  <= '0;
     end else begin
       for (int slot = 0; slot < SLOTS; slot++) begin
 
@@ -271,10 +271,8 @@ module pmd_job_queue
           aborted[slot]         <= 1'b0;
           group_malformed[slot] <= 1'b0;
           group_aborted[slot]   <= 1'b0;
-          group_bus_error[slot] <= 1'b0;
           bad_groups[slot]      <= '0;
           input_cut[slot]       <= 1'b0;
-          last_beat_seen[slot]  <= 1'b0;
         end
 
         // Start or abort a queued job
@@ -289,13 +287,6 @@ module pmd_job_queue
           state[slot] <= SLOT_PLACEHOLDER;
         end
 
-        // Remember that the job's last status beat was offered
-        // A beat that has left the core may be retired some cycles later in the
-        // CPE, and an abort in between must still be too late.
-        if (offer_request && offer_request_slot == SLOT_W'(slot) && slot_running[slot]) begin
-          last_beat_seen[slot] <= 1'b1;
-        end
-
         // Collect group status
         if (status_take && status.slot == SLOT_W'(slot)) begin
           if (status.code != GRP_OK && bad_groups[slot] != BAD_GROUPS_MAX) begin
@@ -303,7 +294,6 @@ module pmd_job_queue
           end
           if (status.code == GRP_MALFORMED) group_malformed[slot] <= 1'b1;
           if (status.code == GRP_ABORTED) group_aborted[slot] <= 1'b1;
-          if (status.code == GRP_BUS_ERROR) group_bus_error[slot] <= 1'b1;
           if (status.job_last) state[slot] <= SLOT_FINISHED;
         end
 
@@ -328,6 +318,40 @@ module pmd_job_queue
         end
       end
     end
+  end
+
+  // Keep read errors, pending status and offered last beats for the DMA
+  // With the DMA a status beat that has left the core is retired some cycles
+  // later, and an abort in between must still be too late. Without it the
+  // status follows the handshake of the beat in the next cycle.
+  if (DMA) begin : g_dma
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        group_bus_error <= '0;
+        last_beat_seen  <= '0;
+      end else begin
+        for (int slot = 0; slot < SLOTS; slot++) begin
+          if (submit_take && alloc_slot == SLOT_W'(slot)) begin
+            group_bus_error[slot] <= 1'b0;
+            last_beat_seen[slot]  <= 1'b0;
+          end
+          if (offer_request && offer_request_slot == SLOT_W'(slot) && slot_running[slot]) begin
+            last_beat_seen[slot] <= 1'b1;
+          end
+          if (status_take && status.slot == SLOT_W'(slot) && status.code == GRP_BUS_ERROR) begin
+            group_bus_error[slot] <= 1'b1;
+          end
+        end
+      end
+    end
+
+    assign status_waiting = status.pending;
+  end else begin : g_no_dma
+    logic unused_pending;
+    assign unused_pending  = ^status.pending;
+    assign group_bus_error = '0;
+    assign last_beat_seen  = '0;
+    assign status_waiting  = '0;
   end
 
   // Pass aborts of running jobs to ingest

@@ -4,6 +4,7 @@ module pmd_normalize #(
     parameter int unsigned NR = 4,
     parameter int unsigned NT_MAX = 4,
     parameter int unsigned Y_W = 21,
+    parameter bit DMA = 1'b0,
     localparam int unsigned CH_BEATS = NR * NT_MAX / 2,
     localparam int unsigned CH_BEAT_W = $clog2(CH_BEATS)
 ) (
@@ -77,7 +78,6 @@ module pmd_normalize #(
 
   // Group being normalized
   logic                              group_malformed;
-  logic                              group_bus_error;
   logic        [       JOB_ID_W-1:0] group_job_id;
   logic        [                3:0] group_layers;
   mod_e                              group_modulation;
@@ -211,7 +211,6 @@ module pmd_normalize #(
   always_ff @(posedge clk) begin
     if (accept) begin
       group_malformed   <= record_malformed;
-      group_bus_error   <= record_bus_error;
       group_job_id      <= record_desc.job_id;
       group_layers      <= record_desc.layers;
       group_modulation  <= record_desc.modulation;
@@ -319,7 +318,6 @@ module pmd_normalize #(
       info.group_index <= group_index;
       info.job_last    <= group_job_last;
       info.malformed   <= group_malformed;
-      info.bus_error   <= group_bus_error;
       info.layers      <= group_layers;
       info.modulation  <= group_modulation;
       info.k           <= group_k;
@@ -340,6 +338,24 @@ module pmd_normalize #(
         info.zero_layer      <= group_zero_layer;
       end
     end
+  end
+
+  // Pass read errors on, which only the DMA marks
+  if (DMA) begin : g_bus_error
+    logic group_bus_error;
+
+    always_ff @(posedge clk) begin
+      if (accept) begin
+        group_bus_error <= record_bus_error;
+      end
+      if (allocate) begin
+        info.bus_error <= group_bus_error;
+      end
+    end
+  end else begin : g_no_bus_error
+    logic unused_bus_error;
+    assign unused_bus_error = record_bus_error;
+    assign info.bus_error   = 1'b0;
   end
 
   // Offer the extended problem to the QRD

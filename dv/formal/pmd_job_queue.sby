@@ -15,8 +15,8 @@ cover: depth 16
 smtbmc bitwuzla
 
 [script]
-~cpe: read_slang -G CPE=0 --top pmd_job_queue_props pmd_pkg.sv pmd_ctrl_if.sv pmd_abort_if.sv pmd_job_if.sv pmd_status_if.sv pmd_fault_if.sv pmd_desc_check.sv pmd_job_queue.sv pmd_job_queue_checker.sv pmd_job_queue_props.sv
-cpe: read_slang -G CPE=1 --top pmd_job_queue_props pmd_pkg.sv pmd_ctrl_if.sv pmd_abort_if.sv pmd_job_if.sv pmd_status_if.sv pmd_fault_if.sv pmd_desc_check.sv pmd_job_queue.sv pmd_job_queue_checker.sv pmd_job_queue_props.sv
+~cpe: read_slang -G CPE=0 -G DMA=0 --top pmd_job_queue_props pmd_pkg.sv pmd_ctrl_if.sv pmd_abort_if.sv pmd_job_if.sv pmd_status_if.sv pmd_fault_if.sv pmd_desc_check.sv pmd_job_queue.sv pmd_job_queue_checker.sv pmd_job_queue_props.sv
+cpe: read_slang -G CPE=1 -G DMA=1 --top pmd_job_queue_props pmd_pkg.sv pmd_ctrl_if.sv pmd_abort_if.sv pmd_job_if.sv pmd_status_if.sv pmd_fault_if.sv pmd_desc_check.sv pmd_job_queue.sv pmd_job_queue_checker.sv pmd_job_queue_props.sv
 prep -top pmd_job_queue_props
 
 [files]

@@ -3,7 +3,8 @@
 module pmd_job_queue_props
   import pmd_pkg::*;
 #(
-    parameter bit CPE = 1'b0
+    parameter bit CPE = 1'b0,
+    parameter bit DMA = 1'b0
 ) (
     input logic                                  clk,
     input logic                                  rst_n,
@@ -79,7 +80,8 @@ module pmd_job_queue_props
   pmd_job_queue #(
       .NR    (NR),
       .NT_MAX(NT_MAX),
-      .CPE   (CPE)
+      .CPE   (CPE),
+      .DMA   (DMA)
   ) u_job_queue (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -92,7 +94,8 @@ module pmd_job_queue_props
 
   pmd_job_queue_checker #(
       .NR (NR),
-      .CPE(CPE)
+      .CPE(CPE),
+      .DMA(DMA)
   ) u_checker (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -209,7 +212,12 @@ module pmd_job_queue_props
         lemma_ok &= u_job_queue.group_bus_error[slot] == u_checker.pend[position].bus_error;
         lemma_ok &= u_job_queue.bad_groups[slot] == u_checker.pend[position].bad;
         lemma_ok &= u_job_queue.input_cut[slot] == u_checker.pend[position].cut;
-        lemma_ok &= u_job_queue.last_beat_seen[slot] == u_checker.pend[position].last_seen;
+        if (DMA) begin
+          lemma_ok &= u_job_queue.last_beat_seen[slot] == u_checker.pend[position].last_seen;
+        end else if (u_checker.pend[position].last_seen && u_checker.pend[position].started &&
+                     !u_checker.pend[position].finished) begin
+          lemma_ok &= u_checker.offer_pending && u_checker.offer_pending_slot == slot;
+        end
         if (u_checker.pend[position].cut) begin
           lemma_ok &= u_checker.pend[position].started && u_checker.pend[position].aborted;
         end
@@ -237,7 +245,7 @@ module pmd_job_queue_props
           lemma_ok &= position >= start_offset;
         end
         if (!u_checker.pend[position].started) begin
-          lemma_ok &= !u_checker.pend[position].finished;
+          lemma_ok &= !u_checker.pend[position].finished && !u_checker.pend[position].last_seen;
         end
 
         // A job that was accepted has an ID no older held job has

@@ -4,7 +4,8 @@
 /* verilator lint_off PINCONNECTEMPTY */
 bind pmd_job_queue pmd_job_queue_checker #(
     .NR (NR),
-    .CPE(CPE)
+    .CPE(CPE),
+    .DMA(DMA)
 ) u_job_queue_checker (
     .clk              (clk),
     .rst_n            (rst_n),

@@ -4,7 +4,8 @@ module pmd_job_queue_checker
   import pmd_pkg::*;
 #(
     parameter int unsigned NR  = NR_HS,
-    parameter bit          CPE = 1'b0
+    parameter bit          CPE = 1'b0,
+    parameter bit          DMA = 1'b0
 ) (
     input  logic                                         clk,
     input  logic                                         rst_n,
@@ -113,6 +114,7 @@ module pmd_job_queue_checker
   logic                       unused_image;
   logic                       reset_seen;
   logic                       checking;
+  logic                       handset_legal;
 
   // Registered expectations for the next cycle
   logic                       fault_expected;
@@ -265,7 +267,7 @@ module pmd_job_queue_checker
           pend_next[index].cut = 1'b1;
         end
         if (pend[index].cut && !pend[index].finished && !context_held[pend[index].slot] &&
-            !status_pending[pend[index].slot]) begin
+            !(DMA && status_pending[pend[index].slot])) begin
           pend_next[index].finished = 1'b1;
         end
       end
@@ -365,13 +367,22 @@ module pmd_job_queue_checker
   // running jobs, an input cut only for a running job that was aborted
   assign env_legal = !(submit_valid && (abort_valid || abort_pending)) &&
       !(abort_valid && abort_pending) && (!status_valid || status_known) &&
-      (status_pending & ~running_slots) == '0 && (!(done_valid && done_cut) || cut_known);
+      (!DMA || (status_pending & ~running_slots) == '0) &&
+      (!(done_valid && done_cut) || cut_known) && (DMA || handset_legal);
+
+  // Without the DMA no group reports a read error, and the packer reports the
+  // status of a job's last beat in the cycle after its handshake, which is the
+  // first cycle in which the beat is no longer offered
+  assign handset_legal = !(status_valid && status_code == GRP_BUS_ERROR) &&
+      (!offer_pending || !running_slots[offer_pending_slot] ||
+       (last_offered && last_offered_slot == offer_pending_slot) ||
+       (status_valid && status_job_last && status_slot == offer_pending_slot));
 
   a_env_legal :
   assert property (@(posedge clk) !checking || env_legal)
   else
     $error(
-        "illegal stimulus: overlapping commands, status for slot %0d or pending %b of idle slots",
+        "illegal stimulus: commands overlap, status for slot %0d or pending %b unexpected",
         status_slot,
         status_pending & ~running_slots
     );

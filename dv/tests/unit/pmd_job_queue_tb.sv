@@ -3,7 +3,8 @@
 module pmd_job_queue_tb
   import pmd_pkg::*;
 #(
-    parameter bit CPE = 1'b0
+    parameter bit CPE = 1'b0,
+    parameter bit DMA = 1'b1
 ) (
     input  logic                      clk,
     input  logic                      rst_n,
@@ -171,7 +172,8 @@ module pmd_job_queue_tb
   pmd_job_queue #(
       .NR    (NR),
       .NT_MAX(NT_MAX),
-      .CPE   (CPE)
+      .CPE   (CPE),
+      .DMA   (DMA)
   ) u_job_queue (
       .clk      (clk),
       .rst_n    (rst_n),

@@ -52,6 +52,10 @@ def _cpe():
     return os.environ.get("PMD_CPE") == "1"
 
 
+def _dma():
+    return os.environ.get("PMD_DMA") == "1"
+
+
 class Monitor:
     """Record the queue's outputs every cycle, numbered by rising edges."""
 
@@ -454,7 +458,9 @@ async def in_order_random(dut):
             elif rng.random() < 0.5:
                 await bench.finish_input()
         elif action == "group":
-            code = rng.choices([GRP_OK, GRP_MALFORMED, GRP_ABORTED, GRP_BUS_ERROR], weights=[20, 3, 1, 1])[0]
+            # Only the DMA reports read errors
+            codes = [GRP_OK, GRP_MALFORMED, GRP_ABORTED, GRP_BUS_ERROR][: 4 if _dma() else 3]
+            code = rng.choices(codes, weights=[20, 3, 1, 1][: len(codes)])[0]
             counts["groups"] += await bench.send_group(code) is not None
         else:
             await bench.check_state()
@@ -748,6 +754,53 @@ async def cut_job_waits_for_status_in_flight(dut):
 
 
 @cocotb.test()
+async def cut_job_ignores_pending_input(dut):
+    """Without the DMA a job cut by an abort completes once its contexts are free, whatever the pending input."""
+    assert not _dma(), "this case is for a build without the DMA"
+    rng = random.Random(cocotb.RANDOM_SEED + 4)
+    bench = await start_bench(dut)
+    descriptor = valid_descriptor(rng, 0x21, bench.cpe)
+    descriptor.group_count = 4
+    await bench.submit(descriptor)
+    job = await bench.start_job()
+    await bench.send_group()
+    slot, _ = bench.oldest_running()
+    assert await bench.abort(0x21)
+    await bench.check_state()
+
+    # Ingest ends the input while one group still holds a context
+    await FallingEdge(dut.clk)
+    dut.slot_busy.value = 1 << slot
+    dut.done_valid.value = 1
+    dut.done_slot.value = slot
+    dut.done_cut.value = 1
+    await FallingEdge(dut.clk)
+    dut.done_valid.value = 0
+    dut.done_cut.value = 0
+    bench.at_ingest = None
+    dut.status_pending.value = (1 << SLOTS) - 1
+    pushes = bench.monitor.pushes
+    for _ in range(10):
+        await FallingEdge(dut.clk)
+    assert bench.monitor.pushes == pushes, "record pushed while a context of the job was held"
+
+    # The context is freed with the status of its ABORTED beat, and the pending input stays set
+    dut.slot_busy.value = 0
+    bench.drive_status(slot, GRP_ABORTED, False)
+    bench.model.group_status(job, GRP_ABORTED, False)
+    await FallingEdge(dut.clk)
+    bench.quiet_status()
+    bench.model.input_cut(job)
+    await bench.settle()
+    assert bench.monitor.pushes == pushes + 1, "record not pushed after the last context was freed"
+    dut.status_pending.value = 0
+    await bench.check_state()
+    assert await bench.pop() == record_word(JOB_ABORTED, 0x21, 1)
+    await bench.check_state()
+    dut._log.info("cut job in slot %d recorded with the pending input set on every slot", slot)
+
+
+@cocotb.test()
 async def abort_after_last_beat_left(dut):
     """An abort between a job's last status beat leaving the core and its retired pulse is too late."""
     rng = random.Random(cocotb.RANDOM_SEED + 3)
@@ -848,8 +901,27 @@ async def reset_in_mid_traffic(dut):
     dut._log.info("reset in mid-traffic checked")
 
 
-@pytest.mark.parametrize("cpe", [0, 1], ids=["handset", "cpe"])
-def test_job_queue(cpe):
+BUILDS = {
+    "handset": {"CPE": 0, "DMA": 1},
+    "handset_nodma": {"CPE": 0, "DMA": 0},
+    "cpe": {"CPE": 1, "DMA": 1},
+}
+DMA_ONLY = ["cut_job_waits_for_status_in_flight", "abort_after_last_beat_left"]
+NO_DMA_ONLY = ["cut_job_ignores_pending_input"]
+
+
+def _cases(dma):
+    """Every cocotb test of this file that applies to the build."""
+    kind = type(in_order_random)
+    names = [name for name, value in globals().items() if isinstance(value, kind)]
+    excluded = NO_DMA_ONLY if dma else DMA_ONLY
+    return [name for name in names if name not in excluded]
+
+
+@pytest.mark.parametrize("build", list(BUILDS))
+def test_job_queue(build):
+    parameters = BUILDS[build]
+    name = ("cpe" if parameters["CPE"] else "hs") + ("" if parameters["DMA"] else "_nodma")
     pmd_sim.run(
         toplevel="pmd_job_queue_tb",
         sources=[
@@ -870,8 +942,9 @@ def test_job_queue(cpe):
             "dv/sva/pmd_job_queue_bind.sv",
             "dv/tests/unit/pmd_job_queue_tb.sv",
         ],
-        build_name=f"job_queue_{'cpe' if cpe else 'hs'}",
-        parameters={"CPE": cpe},
+        build_name=f"job_queue_{name}",
+        parameters=parameters,
+        testcase=_cases(parameters["DMA"]),
         test_module="test_job_queue",
-        extra_env={"PMD_CPE": str(cpe)},
+        extra_env={"PMD_CPE": str(parameters["CPE"]), "PMD_DMA": str(parameters["DMA"])},
     )
