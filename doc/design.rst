@@ -134,10 +134,10 @@ LMMSE group store       1         32 x 206 (6,592)   5 x fakeregfile 32x46  9 x 
 (``pmd_lmmse_llr``)
 List LLR label store    1         32 x 80 (2,560)    flops                  flops                   4,096 bits or fewer
 (``pmd_list_llr``)
-Packer group fields     1         32 x 102 (3,264)   flops                  flops                   4,096 bits or fewer, read
+Packer group fields     1         32 x 96 (3,072)    flops                  flops                   4,096 bits or fewer, read
 (``pmd_pack``)                                                                                      at several contexts in one
                                                                                                     cycle
-RE issue context copy   1         32 x 18 (576)      flops                  flops                   4,096 bits or fewer,
+RE issue context copy   1         32 x 24 (768)      flops                  flops                   4,096 bits or fewer,
 (``pmd_re_issue``)                                                                                  control state
 ======================= ========= ================== ====================== ======================= ==========================
 
@@ -173,7 +173,9 @@ so that order is kept, but they get no QRD, no parameters and no REs. Two broadc
 each RE-path unit's own context-indexed copy: ``pmd_grp_info_if`` from ingest at
 allocation, and ``pmd_grp_param_if`` from R inversion when the group's parameters are
 ready. No RE-path unit reads a live register, so a detector change between groups and
-output backpressure cost no throughput and cannot mix parameters (DR1).
+output backpressure cost no throughput and cannot mix parameters (DR1). The layer count and
+modulation of a group are the exception. The RE issue copies them into the tag of every RE
+(``re_tag_t``), and the detectors and the packer read them from the tag.
 
 The number of contexts covers the group-path latency at the minimum group period. In the
 handset the QRD alone holds ten 48-cycle periods, so eight contexts were too few.
@@ -363,7 +365,7 @@ rules out today with no cycle to spare. ``pmd_kbest_context_checker`` fails when
 a context arrives between the context's information and parameter broadcasts, while its
 zero-layer mask is not yet permuted.
 
-Two other units had such state, and it has been cut as well:
+Other units had such state, and it has been cut as well:
 
 * The LMMSE LLR pipeline carried the axis labels, the bit map, the scale and the shift of
   a layer through all ten stages, although the labels are last used in stage 2, the scale
@@ -378,21 +380,47 @@ Two other units had such state, and it has been cut as well:
   and the DMA fault input, and drops the slot and group index of the LLR sideband. Tie-offs
   alone leave the logic behind them in a synthesis that keeps the units as modules
   (``SYNTH_HIERARCHICAL=1``), because constants do not cross a kept module boundary.
-  ``pmd_ingest``, ``pmd_pack`` and ``pmd_regs`` therefore take a ``DMA`` parameter, which
-  ``pmd_core`` sets from ``CPE``. Without it they leave out the read-error mark of the
-  input buffers and its group flag, the ingest flush, the read-error bit of every packer
-  context, the sideband fields of the packer's output FIFO and the DMA fault source of
-  the capture and counters. The ring registers, the ring submit path and the RING_HALT
-  interrupt cause follow ``CPE`` in ``pmd_regs``. This saves 4 flop bits and 72
-  array bits in the handset (``make unit-bits SYNTH_TOP=pmd_top_hs``), and the compare,
-  select and count logic of the fourth fault source. The job queue still keeps the
-  BUS_ERROR record code, the wait for pending status and the last-beat flags (8 bits),
-  and ``pmd_normalize`` keeps its read-error bit, which the handset never needs.
+  ``pmd_ingest``, ``pmd_pack``, ``pmd_regs`` and ``pmd_job_queue`` therefore take a
+  ``DMA`` parameter, which ``pmd_core`` sets from ``CPE``, and ``pmd_ingest`` passes it on
+  to ``pmd_normalize``. Without it they leave out the read-error mark of the input buffers
+  and its group flag, the normalizer's read-error bit, the ingest flush, the read-error
+  bit of every packer context, the sideband fields of the packer's output FIFO, the DMA
+  fault source of the capture and counters, and the job queue's BUS_ERROR record code,
+  its flags of an offered last status beat and its wait for status pending on the way to
+  memory. The ring registers, the ring submit path and the RING_HALT interrupt cause
+  follow ``CPE`` in ``pmd_regs``. In the handset this saves 14 flop bits and 72 array
+  bits (``make unit-bits SYNTH_TOP=pmd_top_hs``), 8 of the flop bits in the job queue and
+  2 in the normalizer, and the compare, select and count logic of the fourth fault source.
+* The layer count and modulation of a group were kept per context in the K-best unit, the
+  list LLR unit, the LMMSE LLR unit and the packer, each as its own 32-entry copy of the
+  ``pmd_grp_info_if`` broadcast. They now travel in the RE tag, and the RE issue keeps the
+  only copy. The list and LMMSE LLR units no longer take the broadcast at all.
 
-One item is still open. Modulation and layer count are kept per context in the K-best
-unit, the list LLR unit, the LMMSE LLR unit and the packer, each as its own 32-entry copy
-of the ``pmd_grp_info_if`` broadcast. These copies are small (about 1,000 bits together),
-but the RE tag could carry the few bits that the RE path needs.
+No unit needs the layer count or modulation of a group before its first RE, because the
+look-ahead reads on ``next_ctx`` fetch parameters only, and the zero-layer mask that the
+K-best unit permutes at parameter time does not depend on them. The packer needs them per
+group as well as per RE, because its drain takes a group's byte count when the group
+starts and the zero-layer flag of the status word when it ends, also for a group with no
+RE. It therefore keeps the byte count, as before, and one zero-layer flag per context in
+place of the layer count and the bits per symbol. The tag grows by 6 bits, which every
+register and queue entry that holds a tag pays for. The table gives the change in bits in
+flops (registers and arrays) of each unit across this cut, measured by ``make unit-bits
+SYNTH_TOP=pmd_top_hs`` and ``make unit-bits SYNTH_TOP=pmd_top_cpe``.
+
+=================== ======== ========
+Unit                Handset  CPE
+=================== ======== ========
+``pmd_kbest``       -156     -168
+``pmd_list_llr``    -176     -175
+``pmd_lmmse_llr``   -120     -120
+``pmd_pack``        -180     -180
+``pmd_re_issue``    +210     +210
+``pmd_mve``         +54      +60
+Whole top           -368     -373
+=================== ======== ========
+
+The RE issue gains its 32-entry copy (192 bits) and the wider tag in its three pipeline
+registers, and the MVE gains only the wider tag.
 
 CPE DMA read side
 -----------------

@@ -182,7 +182,8 @@ the worst path of both tops is the APB read data, from input to output. Both run
 made on the RTL in which the QRD reads a finished group only into an empty output
 register (Latencies and intervals in the microarchitecture document). The K-best row
 hand-on that came after them took the CPE from 213 to 188 macros and the handset from 75
-to 71, and it has been measured by `make unit-bits` only.
+to 71, and it has been measured by `make unit-bits` only, as have the later cuts of the
+RE tag fields and of the handset's DMA-only state, which change no macro count.
 
 | Top | Cells | Area (um^2) | Macros | Worst setup slack | Run time, peak memory | Measured by |
 | --- | ---: | ---: | ---: | --- | --- | --- |
@@ -222,20 +223,20 @@ share is of all bits in flops.
 
 | Unit | Handset bits in flops | Adder bits | Multipliers | Macros | Share | CPE bits in flops | Adder bits | Multipliers | Macros | Share |
 | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: |
-| `pmd_kbest` | 143,236 | 43,898 | 80 | 4 | 60.6 % | 173,121 | 48,969 | 192 | 27 | 40.1 % |
-| `pmd_qrd` | 51,300 | 28,075 | 47 | 28 | 21.7 % | 169,298 | 69,818 | 111 | 104 | 39.2 % |
-| `pmd_rinv` | 10,749 | 2,167 | 33 | 0 | 4.5 % | 27,500 | 3,395 | 33 | 0 | 6.4 % |
-| `pmd_list_llr` | 7,165 | 3,932 | 6 | 0 | 3.0 % | 8,664 | 6,189 | 6 | 0 | 2.0 % |
-| `pmd_pack` | 7,139 | 816 | 16 | 10 | 3.0 % | 10,053 | 1,156 | 16 | 18 | 2.3 % |
-| `pmd_lmmse_llr` | 3,809 | 1,882 | 16 | 5 | 1.6 % | 4,524 | 1,883 | 16 | 9 | 1.0 % |
-| `pmd_mve` | 3,323 | 778 | 16 | 16 | 1.4 % | 7,376 | 1,548 | 32 | 10 | 1.7 % |
-| `pmd_ingest` | 3,204 | 687 | 17 | 0 | 1.4 % | 6,900 | 965 | 25 | 0 | 1.6 % |
+| `pmd_kbest` | 143,080 | 43,898 | 80 | 4 | 60.6 % | 172,953 | 48,969 | 192 | 27 | 40.1 % |
+| `pmd_qrd` | 51,300 | 28,075 | 47 | 28 | 21.7 % | 169,298 | 69,818 | 111 | 104 | 39.3 % |
+| `pmd_rinv` | 10,749 | 2,167 | 33 | 0 | 4.6 % | 27,500 | 3,395 | 33 | 0 | 6.4 % |
+| `pmd_list_llr` | 6,989 | 3,932 | 6 | 0 | 3.0 % | 8,489 | 6,189 | 6 | 0 | 2.0 % |
+| `pmd_pack` | 6,959 | 816 | 16 | 10 | 2.9 % | 9,873 | 1,156 | 16 | 18 | 2.3 % |
+| `pmd_lmmse_llr` | 3,689 | 1,882 | 16 | 5 | 1.6 % | 4,404 | 1,883 | 16 | 9 | 1.0 % |
+| `pmd_mve` | 3,377 | 778 | 16 | 16 | 1.4 % | 7,436 | 1,548 | 32 | 10 | 1.7 % |
+| `pmd_ingest` | 3,202 | 687 | 17 | 0 | 1.4 % | 6,900 | 965 | 25 | 0 | 1.6 % |
 | `pmd_select` | 2,463 | 17 | 0 | 0 | 1.0 % | 9,407 | 17 | 0 | 0 | 2.2 % |
 | `pmd_regs` | 1,664 | 604 | 0 | 0 | 0.7 % | 1,749 | 604 | 0 | 0 | 0.4 % |
-| `pmd_job_queue` | 1,252 | 82 | 0 | 0 | 0.5 % | 1,252 | 82 | 0 | 0 | 0.3 % |
-| `pmd_re_issue` | 1,059 | 307 | 0 | 8 | 0.4 % | 1,441 | 565 | 0 | 16 | 0.3 % |
+| `pmd_re_issue` | 1,269 | 307 | 0 | 8 | 0.5 % | 1,651 | 565 | 0 | 16 | 0.4 % |
+| `pmd_job_queue` | 1,244 | 82 | 0 | 0 | 0.5 % | 1,252 | 82 | 0 | 0 | 0.3 % |
 | `pmd_dma` |  |  |  |  |  | 10,340 | 879 | 8 | 4 | 2.4 % |
-| Whole top | 236,363 | 83,245 | 231 | 71 | 100 % | 431,625 | 136,070 | 439 | 188 | 100 % |
+| Whole top | 235,985 | 83,245 | 231 | 71 | 100 % | 431,252 | 136,070 | 439 | 188 | 100 % |
 
 `doc/design.rst` (Area by unit) explains the largest items and lists the area that no
 throughput figure needs.
@@ -274,16 +275,22 @@ The test suite passes with these items open. Each has its reason.
    define.
 4. Area is far above the review's estimate. The handset synthesizes to 306,739 um^2 and
    the CPE to 510,294 um^2, and 61 % of the handset's bits in flops are in the K-best
-   levels (see the full-top results). Of the area that the microarchitecture document
-   lists as having no throughput reason, the per-unit copies of modulation and layer
-   count are still open.
+   levels (see the full-top results). Every item of area that the microarchitecture
+   document lists as having no throughput reason has been cut. The last one moved the
+   layer count and modulation of a group into the RE tag, which removed four 32-entry
+   copies of 800 bits together but made every register and queue entry that holds a tag
+   6 bits wider. It saved 368 bits in flops in the handset and 373 in the CPE, as
+   measured by `make unit-bits SYNTH_TOP=pmd_top_hs` and `make unit-bits
+   SYNTH_TOP=pmd_top_cpe`, and no full-top synthesis has been run since.
 5. `make synth` keeps the units as modules so that it can report each unit's cells and
-   area, and constants do not cross a kept module boundary. The handset's ingest, packer
-   and register file leave out their DMA logic by parameter, but the job queue keeps its
-   BUS_ERROR record code, the wait for pending status and the last-beat flags (8 bits),
-   and the normalizer keeps its read-error bit, which the handset never needs. The job
-   queue's checker, formal harness and unit test drive these inputs in the handset
-   configuration too, so cutting them there needs the same parameter in all three.
+   area, and constants do not cross a kept module boundary. The handset's ingest with its
+   normalizer, packer, register file and job queue therefore leave out their DMA logic by
+   a `DMA` parameter, not by tie-offs at the top. The job queue and normalizer cut came
+   last and saved 10 bits in flops (`make unit-bits SYNTH_TOP=pmd_top_hs`). Without the
+   DMA the job queue keeps no record of an offered last status beat, because the packer
+   reports a job's last status in the cycle after that beat's handshake. The job queue
+   checker asserts this timing in every simulation without the DMA, and the handset proof
+   of `make formal` assumes it.
 6. The checkers' cover points are reported by `make coverage` but not checked against a
    target. 200 of 277 were hit, counted per checker instance and build. Eight write bursts
    in flight on the AXI master and a fault in both queues of the DMA fault merge are
