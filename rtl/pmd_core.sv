@@ -233,7 +233,8 @@ module pmd_core
   pmd_job_queue #(
       .NR    (NR),
       .NT_MAX(NT_MAX),
-      .CPE   (CPE)
+      .CPE   (CPE),
+      .DMA   (CPE)
   ) u_job_queue (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -335,7 +336,6 @@ module pmd_core
       .rst_n(rst_n),
       .in   (estimate),
       .param(param),
-      .info (info),
       .out  (lmmse_llr)
   );
 
@@ -387,7 +387,6 @@ module pmd_core
       .rst_n(rst_n),
       .in   (final_list),
       .param(param),
-      .info (kbest_info),
       .out  (kbest_llr)
   );
 

@@ -55,8 +55,6 @@ module pmd_kbest_gate
     end
     if (info.valid) begin
       info_retimed.ctx        <= info.ctx;
-      info_retimed.layers     <= info.layers;
-      info_retimed.modulation <= info.modulation;
       info_retimed.k          <= info.k;
       info_retimed.zero_layer <= info.zero_layer;
     end
@@ -66,6 +64,8 @@ module pmd_kbest_gate
   assign info_retimed.slot            = '0;
   assign info_retimed.job_id          = '0;
   assign info_retimed.group_index     = '0;
+  assign info_retimed.layers          = '0;
+  assign info_retimed.modulation      = MOD_QPSK;
   assign info_retimed.job_last        = 1'b0;
   assign info_retimed.malformed       = 1'b0;
   assign info_retimed.bus_error       = 1'b0;
@@ -79,7 +79,8 @@ module pmd_kbest_gate
 
   // The remaining source fields are read by units outside the K-best domain
   logic unused_info;
-  assign unused_info = ^{info.slot, info.job_id, info.group_index, info.job_last, info.malformed,
+  assign unused_info = ^{info.slot, info.job_id, info.group_index, info.layers, info.modulation,
+      info.job_last, info.malformed,
       info.bus_error, info.gain, info.clip, info.re_count, info.exponent, info.input_sat_count,
       info.sigma_zero, info.input_sat};
 
