@@ -18,7 +18,7 @@ cover: depth 24
 smtbmc bitwuzla
 
 [script]
-read_slang --top pmd_dma_read_props pmd_pkg.sv pmd_axis_if.sv pmd_fault_if.sv pmd_job_if.sv pmd_dma_ar_if.sv pmd_dma_r_if.sv pmd_flush_if.sv pmd_dma_stream_if.sv pmd_ram_1r1w_free.sv pmd_dma_stream.sv pmd_dma_read.sv pmd_dma_read_burst_checker.sv pmd_dma_read_burst_bind.sv pmd_dma_read_props.sv
+read_slang --top pmd_dma_read_props pmd_pkg.sv pmd_axis_if.sv pmd_fault_if.sv pmd_job_if.sv pmd_dma_ar_if.sv pmd_dma_r_if.sv pmd_flush_if.sv pmd_dma_stream_if.sv pmd_ram_1r1w_free.sv pmd_dma_stream.sv pmd_dma_read.sv pmd_dma_read_burst_checker.sv pmd_dma_read_burst_bind.sv pmd_dma_ar_checker.sv pmd_dma_ar_bind.sv pmd_dma_read_props.sv
 prep -top pmd_dma_read_props
 
 [files]
@@ -35,4 +35,6 @@ pmd_ram_1r1w_free.sv
 ../../rtl/pmd_dma_read.sv
 ../sva/pmd_dma_read_burst_checker.sv
 ../sva/pmd_dma_read_burst_bind.sv
+../sva/pmd_dma_ar_checker.sv
+../sva/pmd_dma_ar_bind.sv
 pmd_dma_read_props.sv

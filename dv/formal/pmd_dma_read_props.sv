@@ -95,7 +95,7 @@ module pmd_dma_read_props
       .fault(u_fault.source)
   );
 
-  // Start in reset, then stay out of it
+  // Start in reset, and let reset come again at any cycle
   initial first_cycle = 1'b1;
 
   always_ff @(posedge clk) begin
@@ -103,7 +103,7 @@ module pmd_dma_read_props
   end
 
   r_reset_first :
-  assume property (@(posedge clk) first_cycle == !rst_n);
+  assume property (@(posedge clk) !first_cycle || !rst_n);
 
   // Start only descriptors that passed the checks, one job at a time. Ingest
   // takes the next job once the previous one's input has ended, which is after
@@ -114,7 +114,8 @@ module pmd_dma_read_props
   assign start_take = start_valid && start_ready && !start_placeholder;
   assign desc_legal = start_desc.layers >= 4'd1 && start_desc.layers <= 4'(NR_CPE) &&
       start_desc.group_rbs >= 3'(MIN_RBS_CPE) && start_desc.group_rbs <= 3'(MAX_RBS) &&
-      start_desc.group_count != '0;
+      start_desc.group_count != '0 && start_desc.channel_addr[3:0] == '0 &&
+      start_desc.re_addr[3:0] == '0;
 
   r_start_legal :
   assume property (@(posedge clk) !start_take ||
@@ -164,17 +165,20 @@ module pmd_dma_read_props
       end
     end
     plan_ok = u_read.plan_state != 2'd3;
-    plan_ok &= !u_read.cut || u_read.plan_state == 2'd0;
+    plan_ok &= !u_read.cut || u_read.plan_state == 2'd0 && !u_read.current_valid;
     if (u_read.pending_valid) begin
       plan_ok &= u_read.pending.ch_beats != '0 && u_read.pending.re_beats != '0;
+      plan_ok &= u_read.pending_ch_addr[3:0] == '0 && u_read.pending_re_addr[3:0] == '0;
     end
     if (u_read.plan_state != 2'd0) begin
       plan_ok &= u_read.current.ch_beats != '0 && u_read.current.re_beats != '0;
       plan_ok &= u_read.packet_left != '0;
+      plan_ok &= u_read.ch_addr[3:0] == '0 && u_read.re_addr[3:0] == '0;
     end
     if (u_read.plan_state == 2'd2) begin
       plan_ok &= u_read.burst_beats != '0 && 32'(u_read.burst_beats) <= AXI_BURST_MAX &&
           DMA_PACKET_BEATS_W'(u_read.burst_beats) <= u_read.packet_left;
+      plan_ok &= 32'(u_read.burst_beats) <= 32'(u_read.page_left);
     end
   end
 
@@ -189,5 +193,17 @@ module pmd_dma_read_props
 
   c_abort_in_packet :
   cover property (@(posedge clk) rst_n && u_read.cut && u_read.u_re_stream.state == 2'd2);
+
+  // Reach a reset with reads in flight and a read after it
+  logic reset_in_flight;
+
+  initial reset_in_flight = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n && !first_cycle && u_read.inflight_count != '0) reset_in_flight <= 1'b1;
+  end
+
+  c_read_after_reset :
+  cover property (@(posedge clk) rst_n && reset_in_flight && u_ar.valid && ar_ready);
 
 endmodule

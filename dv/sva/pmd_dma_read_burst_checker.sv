@@ -37,7 +37,7 @@ module pmd_dma_read_burst_checker
   logic                     checking;
 
   // Bursts in issue order, from buffer reservation to their last beat
-  burst_t                   queue              [QUEUE_DEPTH];
+  burst_t                   queue               [QUEUE_DEPTH];
   logic   [    QUEUE_W-1:0] queue_head;
   logic   [    QUEUE_W-1:0] queue_requested;
   logic   [    QUEUE_W-1:0] queue_tail;
@@ -65,6 +65,7 @@ module pmd_dma_read_burst_checker
   logic                     packet_ok;
   logic                     cut_ok;
   logic                     release_ok;
+  logic                     release_progress_ok;
 
   // Check only once a reset has been seen, since flops start random in simulation
   initial reset_seen = 1'b0;
@@ -129,6 +130,7 @@ module pmd_dma_read_burst_checker
       !(re_packet_valid && (re_packet_full || cut));
   assign cut_ok = !(cut && reserve);
   assign release_ok = !(cut_before && !cut) || settled_before;
+  assign release_progress_ok = !(cut_before && settled_before) || !cut;
 
   // One stream reserves per burst
   a_reserve_one :
@@ -177,6 +179,11 @@ module pmd_dma_read_burst_checker
   a_cut_release :
   assert property (@(posedge clk) !checking || release_ok)
   else $error("abort drain ended early");
+
+  // The drain ends in the cycle after both streams drained with every read answered
+  a_cut_release_progress :
+  assert property (@(posedge clk) !checking || release_progress_ok)
+  else $error("abort drain held after it settled");
 
   c_reads_full :
   cover property (@(posedge clk) checking && 32'(requested_count) == DMA_READS_OUTSTANDING);

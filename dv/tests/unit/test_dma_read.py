@@ -39,6 +39,8 @@ SOURCES = [
     "dv/sva/pmd_dma_read_checker.sv",
     "dv/sva/pmd_dma_read_bind.sv",
     "dv/sva/pmd_dma_read_burst_bind.sv",
+    "dv/sva/pmd_dma_ar_checker.sv",
+    "dv/sva/pmd_dma_ar_bind.sv",
     "dv/sva/pmd_dma_ring_checker.sv",
     "dv/sva/pmd_dma_ring_bind.sv",
     "dv/sva/pmd_dma_arbiter_checker.sv",
