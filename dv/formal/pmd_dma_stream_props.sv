@@ -60,7 +60,7 @@ module pmd_dma_stream_props
       .out    (u_out.source)
   );
 
-  // Start in reset, then stay out of it
+  // Start in reset, and let reset come again at any cycle
   initial first_cycle = 1'b1;
 
   always_ff @(posedge clk) begin
@@ -68,7 +68,7 @@ module pmd_dma_stream_props
   end
 
   r_reset_first :
-  assume property (@(posedge clk) first_cycle == !rst_n);
+  assume property (@(posedge clk) !first_cycle || !rst_n);
 
   // Follow the beats reserved and not yet written
   logic [OWED_W-1:0] owed;
@@ -156,6 +156,26 @@ module pmd_dma_stream_props
     endcase
   end
 
+  // Bound the ready cycles the drain still needs by its header, payload and
+  // buffered beats, each of which takes one
+  logic drain_ok;
+
+  always_comb begin
+    logic [10:0] needed;
+    needed = 11'(u_stream.reserved);
+    if (u_stream.state == 2'd1) begin
+      needed += 11'd1 + 11'(2 * u_stream.send_left);
+    end else if (u_stream.state == 2'd2) begin
+      needed += 11'(2 * u_stream.send_left) - 11'(u_stream.half);
+    end
+    drain_ok = !(cut && owed == '0) ||
+        32'(u_stream.u_dma_read_checker.drain_cycles) + 32'(needed) <=
+        u_stream.u_dma_read_checker.DRAIN_LIMIT;
+  end
+
+  a_lemma_drain :
+  assert property (@(posedge clk) !rst_n || drain_ok);
+
   a_checker_armed :
   assert property (@(posedge clk) !rst_n || u_stream.u_dma_read_checker.reset_seen);
 
@@ -173,5 +193,17 @@ module pmd_dma_stream_props
 
   c_two_packets :
   cover property (@(posedge clk) rst_n && u_stream.packet_done && u_stream.queue_count != '0);
+
+  // Reach a reset inside a packet and a packet after it
+  logic reset_in_packet;
+
+  initial reset_in_packet = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n && !first_cycle && u_stream.state != 2'd0) reset_in_packet <= 1'b1;
+  end
+
+  c_packet_after_reset :
+  cover property (@(posedge clk) rst_n && reset_in_packet && u_out.tvalid && tready && u_out.tlast);
 
 endmodule

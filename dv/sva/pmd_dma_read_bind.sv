@@ -18,5 +18,6 @@ bind pmd_dma_stream pmd_dma_read_checker #(
     .reserve_valid(control.reserve_valid),
     .reserve_beats(control.reserve_beats),
     .room         (control.room),
-    .cut          (control.cut)
+    .cut          (control.cut),
+    .drained      (control.drained)
 );

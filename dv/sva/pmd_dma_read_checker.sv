@@ -23,7 +23,8 @@ module pmd_dma_read_checker #(
     input logic                                   reserve_valid,
     input logic [       pmd_pkg::DMA_BURST_W-1:0] reserve_beats,
     input logic [pmd_pkg::DMA_BUFFER_COUNT_W-1:0] room,
-    input logic                                   cut
+    input logic                                   cut,
+    input logic                                   drained
 );
 
   import pmd_pkg::*;
@@ -55,6 +56,15 @@ module pmd_dma_read_checker #(
   logic                    cut_ok;
   logic                    cut_before;
   logic                    flush_end_ok;
+
+  // Cycles that ingest was ready while the stream drained with every read answered.
+  // The begun packet's header and payload take 1 + 2 * DMA_PACKET_BEATS_MAX
+  // cycles at most, and dropping the rest of the buffer DEPTH more.
+  localparam int unsigned DRAIN_LIMIT = 1 + 2 * DMA_PACKET_BEATS_MAX + DEPTH;
+
+  logic       settled;
+  logic [8:0] drain_cycles;
+  logic       drain_ok;
 
   // Check only once a reset has been seen, since flops start random in simulation
   initial reset_seen = 1'b0;
@@ -157,6 +167,22 @@ module pmd_dma_read_checker #(
   a_flush_end_clean :
   assert property (@(posedge clk) !checking || flush_end_ok)
   else $error("abort flush ended inside a packet or with read data still due");
+
+  // Drain within its bound once every read has been answered
+  assign settled  = DMA_BUFFER_COUNT_W'(occupancy) == reserved;
+  assign drain_ok = 32'(drain_cycles) <= DRAIN_LIMIT;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !cut || !settled) begin
+      drain_cycles <= '0;
+    end else if (tready && !drained && drain_cycles != '1) begin
+      drain_cycles <= drain_cycles + 1'b1;
+    end
+  end
+
+  a_drain_bound :
+  assert property (@(posedge clk) !checking || drain_ok)
+  else $error("abort drain still running after %0d ready cycles", drain_cycles);
 
   // Cover a packet end with a read error and an abort drain
   c_error_packet :
