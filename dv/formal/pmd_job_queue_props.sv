@@ -134,7 +134,7 @@ module pmd_job_queue_props
       .env_legal        (env_legal)
   );
 
-  // Start in reset
+  // Start in reset, and let reset come again at any cycle
   initial first_cycle = 1'b1;
 
   always_ff @(posedge clk) begin
@@ -260,5 +260,17 @@ module pmd_job_queue_props
 
   a_checker_armed :
   assert property (@(posedge clk) !rst_n || u_checker.reset_seen);
+
+  // Reach a reset with a job running and a record after it
+  logic reset_in_job;
+
+  initial reset_in_job = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n && !first_cycle && u_checker.running_count != '0) reset_in_job <= 1'b1;
+  end
+
+  c_record_after_reset :
+  cover property (@(posedge clk) popped && reset_in_job);
 
 endmodule

@@ -102,6 +102,7 @@ module pmd_job_queue_checker
   logic                       overflow_ok;
   logic                       underflow_ok;
   logic                       progress_ok;
+  logic                       prompt_ok;
   logic                       start_ok;
   logic                       held_ok;
   logic                       offer_ok;
@@ -350,6 +351,8 @@ module pmd_job_queue_checker
   assign record_ok = rec_count == '0 ? completion == '0 : completion == rec[0];
   assign progress_ok = pend_count == '0 || running_count != '0 || start_valid || abort_valid ||
       abort_pending || completion_push;
+  assign prompt_ok = pend_count == '0 || !(pend[0].finished || pend[0].rejected ||
+      pend[0].queued_abort) || completion_push;
   assign start_ok = !start_take || oldest_valid && start_id == oldest_id && !slot_busy;
   assign held_ok = !start_waiting || start_valid && start_id == start_waiting_id ||
       abort_valid && abort_id == start_waiting_id;
@@ -406,6 +409,11 @@ module pmd_job_queue_checker
   a_record_progress :
   assert property (@(posedge clk) !checking || progress_ok)
   else $error("oldest job neither running, offered nor recorded");
+
+  // The oldest job's record is pushed in the cycle after its last status or its cut ends
+  a_record_prompt :
+  assert property (@(posedge clk) !checking || prompt_ok)
+  else $error("oldest job %0d finished but its record was not pushed", pend[0].id);
 
   // Jobs start once each, in submit order
   a_start_order :
