@@ -8,25 +8,25 @@ module pmd_normalize_props
     localparam int unsigned CH_BEATS = NR * NT_MAX / 2,
     localparam int unsigned CH_BEAT_W = $clog2(CH_BEATS)
 ) (
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic                         capture_enable,
-    input logic       [  CH_BEAT_W-1:0] capture_beat,
-    input logic       [     AXIS_W-1:0] capture_data,
-    input logic                         record_valid,
-    input logic                         record_malformed,
-    input logic                         record_bus_error,
-    input desc_t                        record_desc,
-    input logic       [     SLOT_W-1:0] record_slot,
-    input logic       [GROUP_IDX_W-1:0] record_group_index,
-    input logic                         record_job_last,
-    input logic       [       IQ_W-1:0] record_magnitude,
-    input logic       [     NT_MAX-1:0] record_zero_layer,
-    input logic       [   IN_SAT_W-1:0] record_sat_count,
-    input logic       [       IQ_W-2:0] record_y_magnitude,
-    input logic                         ctx_free,
-    input logic                         fault_room,
-    input logic                         qrd_ready
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    capture_enable,
+    input logic  [  CH_BEAT_W-1:0] capture_beat,
+    input logic  [     AXIS_W-1:0] capture_data,
+    input logic                    record_valid,
+    input logic                    record_malformed,
+    input logic                    record_bus_error,
+    input desc_t                   record_desc,
+    input logic  [     SLOT_W-1:0] record_slot,
+    input logic  [GROUP_IDX_W-1:0] record_group_index,
+    input logic                    record_job_last,
+    input logic  [       IQ_W-1:0] record_magnitude,
+    input logic  [     NT_MAX-1:0] record_zero_layer,
+    input logic  [   IN_SAT_W-1:0] record_sat_count,
+    input logic  [       IQ_W-2:0] record_y_magnitude,
+    input logic                    ctx_free,
+    input logic                    fault_room,
+    input logic                    qrd_ready
 );
 
   logic first_cycle;
@@ -99,8 +99,7 @@ module pmd_normalize_props
   // Free only a context that is held, as the packer does. Simulation asserts
   // the same rule in the checker, which sees the packer's frees.
   r_release_held :
-  assume property (@(posedge clk) !rst_n || !ctx_free ||
-                   u_normalize.u_context_checker.count != '0);
+  assume property (@(posedge clk) !rst_n || !ctx_free || u_normalize.u_context_checker.count != '0);
 
   // Tie the allocator's count and next context to the checker's contexts
   logic lemma_ok;
@@ -108,9 +107,8 @@ module pmd_normalize_props
   always_comb begin
     logic [CTX_W:0] in_flight;
     in_flight = (CTX_W + 1)'(u_info.valid);
-    lemma_ok = u_normalize.u_context_checker.reset_seen;
-    lemma_ok &= 32'(u_normalize.held) ==
-        32'(u_normalize.u_context_checker.count) + 32'(in_flight);
+    lemma_ok  = u_normalize.u_context_checker.reset_seen;
+    lemma_ok &= 32'(u_normalize.held) == 32'(u_normalize.u_context_checker.count) + 32'(in_flight);
     lemma_ok &= u_normalize.next_ctx == CTX_W'(u_normalize.u_context_checker.next_expected +
         CTX_W'(in_flight));
     if (u_info.valid) begin

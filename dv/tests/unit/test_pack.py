@@ -618,6 +618,8 @@ def test_pack(build):
             "dv/sva/pmd_ram_1r1w_bind.sv",
             "dv/sva/pmd_pack_checker.sv",
             "dv/sva/pmd_pack_bind.sv",
+            "dv/sva/pmd_context_checker.sv",
+            "dv/sva/pmd_pack_context_bind.sv",
             "dv/tests/unit/pmd_pack_tb.sv",
         ],
         parameters=parameters,
