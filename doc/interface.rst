@@ -515,9 +515,14 @@ issued before the abort and zero in place of data that was never requested. The 
 reads for packets not yet begun is received and dropped. Ingest takes and drops every beat
 of both streams, without a fault, until the DMA has completed every packet it had begun
 and received every read it had issued for the job, and only then starts the next job, whose
-reads the DMA then starts. The aborted job's input ends when the flush ends, so its
-completion record, and with it the release of its slot and job ID, follows the last read
-that the DMA had issued for it. No beat of an aborted job can therefore reach a later job, even
+reads the DMA then starts. Once the last of those reads has been answered, each stream
+sends the rest of its begun packet and drops the rest of its buffered data within
+1 + 2 x 96 + D cycles in which its ``tready`` is high, where D is the stream's buffer
+depth in beats (257 cycles for REs and 225 for channel matrices), and the flush ends in
+the next cycle. Ingest pops both streams in every cycle of its flush, so their ``tready``
+is high from the second cycle of the flush on. The aborted job's input ends when the flush
+ends, so its completion record, and with it the release of its slot and job ID, follows
+the last read that the DMA had issued for it. No beat of an aborted job can therefore reach a later job, even
 one that reuses its job ID. The groups of the job that hold a context are written as the
 Abort section gives, and no burst is left half sent on any channel.
 
