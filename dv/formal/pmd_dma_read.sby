@@ -1,8 +1,10 @@
 # Group read bursts of pmd_dma_read with both packet streams at full size:
 # k-induction, depth 4. Read data is free (pmd_ram_1r1w_free.sv), because no
-# property depends on its value. Descriptors pass the descriptor checks, ingest
-# takes one job at a time, and the slave answers requested bursts in order with
-# any response. The stream framing is proved in pmd_dma_stream.sby.
+# property depends on its value. Descriptors pass the descriptor checks, with
+# their buffers on a beat, ingest takes one job at a time, and the slave answers
+# requested bursts in order with any response, and none from before a reset.
+# Reset may come in any cycle. The stream framing and the drain bound are
+# proved in pmd_dma_stream.sby.
 
 [tasks]
 prove

@@ -2,6 +2,8 @@
 # (64-beat buffer, packets of up to 96 beats) and the channel stream (32-beat
 # buffer, packets of up to 16 beats). The read engine is replaced by free
 # inputs under its own rules, which the read proof asserts. Read data is free.
+# Reset may come in any cycle. The drain bound is a counter in the checker, so
+# the induction proves it for a drain of any length.
 
 [tasks]
 re

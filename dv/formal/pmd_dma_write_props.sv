@@ -119,7 +119,7 @@ module pmd_dma_write_props
   assign u_group_status.re_count = status_re_count;
   assign u_group_status.pending  = '0;
 
-  // Start in reset, then stay out of it
+  // Start in reset, and let reset come again at any cycle
   initial first_cycle = 1'b1;
 
   always_ff @(posedge clk) begin
@@ -127,7 +127,7 @@ module pmd_dma_write_props
   end
 
   r_reset_first :
-  assume property (@(posedge clk) first_cycle == !rst_n);
+  assume property (@(posedge clk) !first_cycle || !rst_n);
 
   // Hold an offered beat until it is taken
   logic                   held;
@@ -167,6 +167,23 @@ module pmd_dma_write_props
   r_llr_group :
   assume property (@(posedge clk) !(llr_tvalid && in_group) ||
                    llr_tuser.slot == group_slot && llr_tuser.group_index == group_index);
+
+  // Send LLR beats only for slots started since reset, with LLR buffers on a beat
+  logic [SLOTS-1:0] slot_started;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_started <= '0;
+    end else if (start_valid && start_ready && !start_placeholder) begin
+      slot_started[start_slot] <= 1'b1;
+    end
+  end
+
+  r_llr_started :
+  assume property (@(posedge clk) !llr_tvalid || slot_started[llr_tuser.slot]);
+
+  r_llr_aligned :
+  assume property (@(posedge clk) !(start_valid && start_ready) || start_desc.llr_addr[3:0] == '0);
 
   // Answer only bursts whose address and last beat were both taken
   logic [COUNT_W-1:0] aw_count;
@@ -582,11 +599,166 @@ module pmd_dma_write_props
   a_lemma_address :
   assert property (@(posedge clk) !rst_n || address_ok);
 
+  // Tie the AXI checker's write bursts to the burst issue: the data path beat
+  // by beat, the burst queue within its page and every address on a beat
+  localparam int unsigned OUT_DEPTH = 4;
+  localparam int unsigned OUT_W = $clog2(OUT_DEPTH);
+  localparam int unsigned WRITE_W = $clog2(DMA_WRITES_OUTSTANDING);
+  localparam int unsigned LENGTH_W = $clog2(AXI_BURST_MAX);
+  localparam int unsigned PAGE_BEATS = AXI_BOUNDARY_BYTES / AXI_BEAT_BYTES;
+
+  logic axi_ok;
+  logic axi_wlast_ok;
+  logic axi_page_ok;
+  logic axi_align_ok;
+
+  always_comb begin
+    logic [WRITE_W-1:0] burst;
+    logic [7:0] beat;
+    logic [WRITE_W:0] done;
+    logic last;
+    logic [LENGTH_W-1:0] length;
+    logic [7:0] page_beat;
+    axi_ok = u_write.u_dma_aw_checker.reset_seen;
+    axi_ok &= 32'(u_write.u_dma_aw_checker.writes) == 32'(u_write.u_issue.issued);
+    axi_ok &= 32'(u_write.u_issue.issued) + 32'(u_write.u_issue.aw_valid) <=
+        DMA_WRITES_OUTSTANDING;
+    axi_ok &= !(u_write.u_issue.aw_valid && u_write.u_issue.aw_block) ||
+        u_write.u_issue.aw_length == '0;
+    axi_ok &= OUT_W'(u_write.u_issue.u_out_queue.read_index +
+        OUT_W'(u_write.u_issue.out_count)) == u_write.u_issue.u_out_queue.write_index;
+    axi_ok &= 32'(u_write.u_issue.out_count) + 32'(u_write.u_issue.stage_valid) <= OUT_DEPTH;
+    axi_ok &= WRITE_W'(u_write.u_issue.u_write_queue.read_index +
+        WRITE_W'(u_write.u_issue.write_count)) == u_write.u_issue.u_write_queue.write_index;
+    axi_ok &= 32'(u_write.u_issue.write_count) <= DMA_WRITES_OUTSTANDING;
+
+    axi_ok &= WRITE_W'(u_write.u_dma_aw_checker.w_head +
+        WRITE_W'(u_write.u_dma_aw_checker.w_bursts)) == u_write.u_dma_aw_checker.w_tail;
+    axi_ok &= u_write.u_dma_aw_checker.w_bursts <= u_write.u_dma_aw_checker.writes;
+    axi_ok &= COUNT_W'(aw_count - b_count) == COUNT_W'(u_write.u_dma_aw_checker.writes);
+    axi_ok &= COUNT_W'(aw_count - wlast_count) == COUNT_W'(u_write.u_dma_aw_checker.w_bursts);
+
+    // Beats read ahead carry WLAST where the checker expects it
+    axi_wlast_ok = 1'b1;
+    burst = u_write.u_dma_aw_checker.w_head;
+    beat = u_write.u_dma_aw_checker.w_beat;
+    done = '0;
+    for (int k = 0; k <= OUT_DEPTH; k++) begin
+      if (k < 32'(u_write.u_issue.out_count) ||
+          k == 32'(u_write.u_issue.out_count) && u_write.u_issue.stage_valid) begin
+        if (k < 32'(u_write.u_issue.out_count)) begin
+          last = u_write.u_issue.u_out_queue.storage[
+              OUT_W'(u_write.u_issue.u_out_queue.read_index + OUT_W'(k))][0];
+        end else begin
+          last = u_write.u_issue.stage_last;
+        end
+        axi_wlast_ok &= last == (beat == u_write.u_dma_aw_checker.w_length[burst]);
+        axi_wlast_ok &= beat <= u_write.u_dma_aw_checker.w_length[burst];
+        if (last) begin
+          burst += 1'b1;
+          beat = '0;
+          done += 1'b1;
+        end else begin
+          beat += 1'b1;
+        end
+      end
+    end
+
+    // Bursts still to be read have their lengths in the write queue
+    axi_wlast_ok &= 32'(u_write.u_dma_aw_checker.w_bursts) ==
+        32'(done) + 32'(u_write.u_issue.write_count);
+    if (u_write.u_issue.write_count == '0) begin
+      axi_wlast_ok &= beat == '0 && u_write.u_issue.write_beat == '0;
+    end else begin
+      axi_wlast_ok &= beat == 8'(u_write.u_issue.write_beat);
+    end
+    for (int k = 0; k < DMA_WRITES_OUTSTANDING; k++) begin
+      if (k < 32'(u_write.u_issue.write_count)) begin
+        length = u_write.u_issue.u_write_queue.storage[
+            WRITE_W'(u_write.u_issue.u_write_queue.read_index + WRITE_W'(k))][AXIS_W+:LENGTH_W];
+        axi_wlast_ok &= u_write.u_dma_aw_checker.w_length[WRITE_W'(burst + WRITE_W'(k))] ==
+            8'(length);
+        if (k == 0) begin
+          axi_wlast_ok &= u_write.u_issue.write_beat <= length;
+        end
+      end
+    end
+
+    // Queued data bursts stay within their page
+    axi_page_ok = 32'(u_write.u_issue.burst_count) <= 4;
+    axi_page_ok &= 2'(u_write.u_issue.u_burst_queue.read_index +
+        2'(u_write.u_issue.burst_count)) == u_write.u_issue.u_burst_queue.write_index;
+    for (int k = 0; k < 4; k++) begin
+      if (k < 32'(u_write.u_issue.burst_count)) begin
+        page_beat = 8'(u_write.u_issue.u_burst_queue.storage[
+            2'(u_write.u_issue.u_burst_queue.read_index + 2'(k))] >> LENGTH_W);
+        length = LENGTH_W'(u_write.u_issue.u_burst_queue.storage[
+            2'(u_write.u_issue.u_burst_queue.read_index + 2'(k))]);
+        axi_page_ok &= 32'(page_beat) + 32'(length) + 1 <= PAGE_BEATS;
+      end
+    end
+
+    // Every status block address is on a beat
+    axi_align_ok = 1'b1;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (slot_started[slot]) begin
+        axi_align_ok &= u_write.u_pack.slot_llr_addr[slot][3:0] == '0;
+      end
+    end
+    if (u_write.u_pack.address_valid[0]) begin
+      axi_align_ok &= slot_started[u_write.u_pack.address_slot];
+    end
+    for (int stage = 1; stage <= 5; stage++) begin
+      if (u_write.u_pack.address_valid[stage]) begin
+        axi_align_ok &= u_write.u_pack.address_llr[stage][3:0] == '0;
+      end
+    end
+    if (u_write.u_pack.address_valid[5]) begin
+      axi_align_ok &= u_write.u_pack.data_low[3:0] == '0;
+    end
+    if (u_write.u_pack.address_valid[6]) begin
+      axi_align_ok &= u_write.u_pack.data_address[6][3:0] == '0;
+      axi_align_ok &= u_write.u_pack.block_low[3:0] == '0;
+    end
+    if (u_write.u_pack.address_valid[7]) begin
+      axi_align_ok &= u_write.u_pack.block_address[3:0] == '0;
+    end
+    for (int entry = 0; entry < GROUPS; entry++) begin
+      if (u_write.u_track.valid[entry] && u_write.u_track.address_ready[entry]) begin
+        axi_align_ok &= u_write.u_track.entry_block[entry][3:0] == '0;
+      end
+    end
+  end
+
+  a_lemma_axi :
+  assert property (@(posedge clk) !rst_n || axi_ok);
+
+  a_lemma_wlast :
+  assert property (@(posedge clk) !rst_n || axi_wlast_ok);
+
+  a_lemma_page :
+  assert property (@(posedge clk) !rst_n || axi_page_ok);
+
+  a_lemma_align :
+  assert property (@(posedge clk) !rst_n || axi_align_ok);
+
   c_two_groups_retired :
   cover property (@(posedge clk) rst_n && u_retired.valid && u_write.u_track.retire);
 
   c_llr_error_retired :
   cover property (@(posedge clk) rst_n && u_retired.valid && u_retired.code == GRP_BUS_ERROR &&
                   u_write.u_track.retire);
+
+  // Reach a reset with writes in flight and a write after it
+  logic reset_in_flight;
+
+  initial reset_in_flight = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n && !first_cycle && u_write.u_issue.issued != '0) reset_in_flight <= 1'b1;
+  end
+
+  c_write_after_reset :
+  cover property (@(posedge clk) rst_n && reset_in_flight && u_axi.awvalid && awready);
 
 endmodule

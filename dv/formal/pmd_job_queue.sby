@@ -1,3 +1,7 @@
+# Job queue in the handset and CPE configurations: k-induction, depth 2.
+# Commands, group status and context release are free under the rules of APB
+# and of the packer, which the checker states. Reset may come in any cycle.
+
 [tasks]
 handset
 cpe
