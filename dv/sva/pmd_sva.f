@@ -1,7 +1,10 @@
 // Checkers and their binds. Binds to CPE units do nothing in the handset build.
 dv/sva/pmd_axi_checker.sv
+dv/sva/pmd_context_checker.sv
 dv/sva/pmd_cordic_checker.sv
+dv/sva/pmd_dma_ar_checker.sv
 dv/sva/pmd_dma_arbiter_checker.sv
+dv/sva/pmd_dma_aw_checker.sv
 dv/sva/pmd_dma_fault_merge_checker.sv
 dv/sva/pmd_dma_read_burst_checker.sv
 dv/sva/pmd_dma_read_checker.sv
@@ -27,7 +30,9 @@ dv/sva/pmd_regs_checker.sv
 dv/sva/pmd_rinv_checker.sv
 dv/sva/pmd_select_checker.sv
 dv/sva/pmd_cordic_bind.sv
+dv/sva/pmd_dma_ar_bind.sv
 dv/sva/pmd_dma_arbiter_bind.sv
+dv/sva/pmd_dma_aw_bind.sv
 dv/sva/pmd_dma_bind.sv
 dv/sva/pmd_dma_fault_merge_bind.sv
 dv/sva/pmd_dma_read_bind.sv
@@ -44,7 +49,9 @@ dv/sva/pmd_list_llr_bind.sv
 dv/sva/pmd_lmmse_llr_bind.sv
 dv/sva/pmd_meet_bind.sv
 dv/sva/pmd_mve_bind.sv
+dv/sva/pmd_normalize_bind.sv
 dv/sva/pmd_pack_bind.sv
+dv/sva/pmd_pack_context_bind.sv
 dv/sva/pmd_qrd_bind.sv
 dv/sva/pmd_qrd_step_bind.sv
 dv/sva/pmd_ram_1r1w_bind.sv

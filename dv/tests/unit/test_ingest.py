@@ -46,6 +46,8 @@ SOURCES = [
     "dv/sva/pmd_ram_1r1w_bind.sv",
     "dv/sva/pmd_ingest_checker.sv",
     "dv/sva/pmd_ingest_bind.sv",
+    "dv/sva/pmd_context_checker.sv",
+    "dv/sva/pmd_normalize_bind.sv",
     "dv/sva/pmd_re_issue_checker.sv",
     "dv/sva/pmd_re_issue_bind.sv",
     "dv/tests/unit/pmd_ingest_tb.sv",
