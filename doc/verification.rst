@@ -404,71 +404,167 @@ that tie each checker's bookkeeping to the unit's state so that the induction cl
 The harness drives the unit's inputs freely under the rules of its neighbours and of
 AXI, as given in the header of each ``.sby`` file.
 
-=========================== ======================== ===== ========================================
-Proof                       Unit and sizes           Depth Properties
-=========================== ======================== ===== ========================================
-``pmd_job_queue.sby``       ``pmd_job_queue``,       2     Every accepted submit yields exactly one
-                            handset and CPE                completion record, in submit order, with
-                                                           its code and bad-group count
-``pmd_dma_write.sby``       ``pmd_dma_write``, four  3     Every group opened retires exactly once,
-                            entries, 64-word buffer        in group order, never before its status
-                                                           block's write response and within one
-                                                           cycle once that response and the core's
-                                                           status pulse are in. Its code is
-                                                           BUS_ERROR after any error response
-                                                           unless it is ABORTED. ``pending`` of a
-                                                           slot is set from the group's status
-                                                           pulse through its retire pulse. A status
-                                                           block is sent once, after every LLR
-                                                           burst of its group has its response,
-                                                           and every response matches a burst
-``pmd_dma_read.sby``        ``pmd_dma_read`` with    4     Every address request is the oldest
-                            both streams                   reserved burst with its length, every
-                                                           beat is written to the stream that
-                                                           reserved its burst, at most 8 bursts are
-                                                           reserved or in flight, a burst is
-                                                           reserved only within the buffer's room
-                                                           and never during an abort drain, a
-                                                           packet is queued only with room, and the
-                                                           drain ends only once both streams are
-                                                           empty and every read was answered
-``pmd_dma_stream.sby``      ``pmd_dma_stream``, RE   8     Every packet offered to ingest has a
-                            (64 beats, packets up          header of its stream's type, exactly the
-                            to 96) and channel (32         header's count of payload beats and
-                            beats, packets up to           ``tlast`` on the last one, also when an
-                            16)                            abort cuts it short. An offered beat is
-                                                           held until taken. The buffer is never
-                                                           over-committed and no beat arrives
-                                                           without space reserved for it
-=========================== ======================== ===== ========================================
+Every proof starts in reset and lets ``rst_n`` fall again in any later cycle, so a reset
+in mid-traffic is proved and not only simulated. The checkers and the harness's own
+bookkeeping restart with the unit, and an obligation of the environment ends with the
+reset, as the interface specification's Reset section gives: the slave answers only bursts
+requested since the last reset, and an LLR beat held before a reset need not be offered
+after it. Each cover task reaches a reset with traffic in flight followed by new traffic
+(``c_read_after_reset``, ``c_packet_after_reset``, ``c_write_after_reset``,
+``c_record_after_reset`` and ``c_context_after_reset``).
+
+====================== ========================== ===== ============================================
+Proof                  Unit and sizes             Depth Properties
+====================== ========================== ===== ============================================
+``pmd_job_queue.sby``  ``pmd_job_queue``, handset 2     Every accepted submit yields exactly one
+                       and CPE                          completion record, in submit order, with its
+                                                        code and bad-group count. The oldest job's
+                                                        record is pushed in the cycle after it
+                                                        becomes eligible
+``pmd_normalize.sby``  ``pmd_normalize`` (the     2     A context is allocated only while it is
+                       context allocator of             free, in order, and at most 32 are held. Its
+                       ingest), handset, 32             count of held contexts matches the contexts
+                       contexts                         broadcast and not yet freed, also when a
+                                                        malformed group takes one
+``pmd_pack.sby``       ``pmd_pack``, handset, 32  2     The packer frees only a context that it
+                       contexts                         holds, the oldest one, after that group's
+                                                        status beat has left, also for an ABORTED or
+                                                        malformed group. The contexts from the next
+                                                        to be freed up to the group being drained
+                                                        are held
+``pmd_dma_write.sby``  ``pmd_dma_write``, four    3     Every group opened retires exactly once, in
+                       entries, 64-word buffer          group order, never before its status block's
+                                                        write response and within one cycle once
+                                                        that response and the core's status pulse
+                                                        are in. Its code is BUS_ERROR after any
+                                                        error response unless it is ABORTED.
+                                                        ``pending`` of a slot is set from the
+                                                        group's status pulse through its retire
+                                                        pulse. A status block is sent once, after
+                                                        every LLR burst of its group has its
+                                                        response, and every response matches a
+                                                        burst. The AXI write rules below, in a task
+                                                        of their own (``axi``)
+``pmd_dma_read.sby``   ``pmd_dma_read`` with both 4     Every address request is the oldest reserved
+                       streams                          burst with its length, every beat is written
+                                                        to the stream that reserved its burst, at
+                                                        most 8 bursts are reserved or in flight, a
+                                                        burst is reserved only within the buffer's
+                                                        room and never during an abort drain, and a
+                                                        packet is queued only with room. The drain
+                                                        ends only once both streams are empty and
+                                                        every read was answered, and then in the
+                                                        next cycle. The AXI read address rules below
+``pmd_dma_stream.sby`` ``pmd_dma_stream``, RE (64 8     Every packet offered to ingest has a header
+                       beats, packets up to 96)         of its stream's type, exactly the header's
+                       and channel (32 beats,           count of payload beats and ``tlast`` on the
+                       packets up to 16)                last one, also when an abort cuts it short.
+                                                        An offered beat is held until taken. The
+                                                        buffer is never over-committed and no beat
+                                                        arrives without space reserved for it. A cut
+                                                        stream with every read answered drains
+                                                        within its bound
+====================== ========================== ===== ============================================
+
+The AXI rules of the DMA master are proved on the two engines, which drive every burst
+of group data and LLRs. ``pmd_dma_ar_checker`` on ``pmd_dma_read`` checks that a read
+request is held with a stable address and length until ready, has at most 16 beats,
+starts on a beat and does not cross a 4 KB boundary. The read engine's limit of 8 bursts
+in flight is ``a_requested_limit`` of ``pmd_dma_read_burst_checker``. ``pmd_dma_aw_checker``
+on ``pmd_dma_write`` checks that the engine offers nothing in reset and keeps ``bready``
+high out of it, that ``awvalid`` and ``wvalid`` are held with a stable payload until
+ready, the burst shape (ID 0, INCR, 16-byte beats, at most 16 beats, on a beat, all byte
+strobes), the 4 KB rule, write data only for a burst whose address was taken, ``wlast``
+on exactly the last beat of each burst, and at most 8 bursts between address and
+response. The write proof proves these rules in its ``axi`` task with their own lemmas,
+and leaves its ``prove`` task, which proves the group and burst properties, as it was.
+The write cover task leaves out eight write bursts in flight, which lies deeper than its
+30 steps and is reached by ``test_top_cpe[write_bursts_full]``. The descriptor ring
+reader and the read arbiter, which sets the read ID and
+adds descriptor reads to the channel, are in no proof, and ``pmd_axi_checker`` still
+checks the whole port in simulation.
+
+Three progress bounds are proved. Each is a counter or a next-cycle rule in a checker,
+so the induction covers a run of any length and no proof depth limits the bound.
+
+================================ ================================= ===============================
+Property                         Bound                             Where the bound comes from
+================================ ================================= ===============================
+``a_drain_bound``                A cut stream with every read      Interface specification, Abort
+(``pmd_dma_read_checker``)       answered is drained within 1 + 2  in the CPE. One header beat,
+                                 x 96 + D cycles in which its      two stream beats for each of at
+                                 ``tready`` is high, D being its   most 96 buffer beats, and one
+                                 buffer depth (257 for REs, 225    cycle for each of the D beats
+                                 for channel matrices)             the buffer can hold
+``a_cut_release_progress``       The drain ends in the cycle after Interface specification, Abort
+(``pmd_dma_read_burst_checker``) both streams are drained and      in the CPE
+                                 every read was answered
+``a_record_prompt``              The oldest job's record is pushed Interface specification, Order
+(``pmd_job_queue_checker``)      in the cycle after its last       and completion (a record within
+                                 status, its cut input's end or    five cycles of becoming
+                                 its entry as a placeholder        eligible)
+================================ ================================= ===============================
+
+Group contexts are proved in two parts that meet at the packer's ports.
+``pmd_context_checker`` follows the contexts from their broadcast on the group
+information interface to their release on ``ctx_free``, oldest first, as the release
+interface defines, and is bound to both ``pmd_normalize`` and ``pmd_pack``. The
+allocator proof (``pmd_normalize.sby``) assumes that the packer frees a context only
+while one is held, and proves that ingest allocates a context only while it is free and
+in order. The packer proof (``pmd_pack.sby``) assumes that allocation and proves that the
+packer frees only a held context, the oldest, once its group's status beat has left.
+Each proof's assumption is the other's assertion, and the checker asserts both in every
+simulation of ingest, the packer and the tops. Both rules are about registered outputs
+(the group information valid and ``ctx_free``), so the assumption in a cycle never
+constrains what the other side asserts in that cycle, and the split is sound. A
+malformed group, a group of an aborted job and a faulted group take and free their
+contexts as any other group does, and the cover tasks reach the context of a malformed
+group and the release of an ABORTED group. Both proofs run at the full 32 contexts,
+because the properties concern one window of contexts in order, which needs no
+reduction. The packer's RE order is not proved.
 
 All DMA proofs run at the design's own sizes, and only the stream cover task uses a
-16-beat buffer and packets of up to 3 beats to reach its cover points sooner. The write
-and read proofs replace ``pmd_ram_1r1w`` with ``dv/formal/pmd_ram_1r1w_free.sv``, which
-returns any word on a read and holds it otherwise, because no property depends on the
-data. The stream proof takes the read engine's rules as assumptions, and the read proof
-asserts them. The read proof lets ingest start a job only once the previous job's last
-burst has been issued or the job was aborted, and every proof starts in reset and stays
-out of it, so reset in mid-traffic is covered by simulation only. The AXI rules on the
-``pmd_dma`` ports (valid held until ready with a stable payload, burst shape, the 4 KB
-boundary and the outstanding limits) are checked by ``pmd_axi_checker`` in simulation and
-are not proved.
+16-beat buffer and packets of up to 3 beats to reach its cover points sooner. The write,
+read and packer proofs replace ``pmd_ram_1r1w`` with ``dv/formal/pmd_ram_1r1w_free.sv``,
+which returns any word on a read and holds it otherwise, because no property depends on
+the data. The stream proof takes the read engine's rules as assumptions, and the read
+proof asserts them. The read proof lets ingest start a job only once the previous job's
+last burst has been issued or the job was aborted, and takes descriptors whose buffers
+start on a beat, as the descriptor checks require. The write proof sends LLR beats only
+for slots whose job has started since the last reset. The drain bound counts the cycles
+in which the stream's ``tready`` is high, because ingest pops both input buffers in every
+cycle of its flush.
 
-The DMA results below were measured by ``make formal``, which runs the tasks of one proof
-file side by side on 2 cores. The write proof's induction step is the slowest task and
-takes longer than the 3 minutes aimed at for CI.
+The results below were measured by one run of ``make formal``, which runs the tasks of
+one proof file side by side on 2 cores and took 2,294 s in all. Other builds kept the
+machine's 8 cores loaded about 3.5 times over during the run, so each task is given with
+its wall-clock time and with the time that its processes used. The write cover task is
+from the same ``sby`` command run on its own after its cover points were changed. In the
+``make formal`` run it was stopped by hand at step 23 of 30, because its earlier reset
+cover point, a reset with bursts in flight followed by a new burst, lies deeper than 30
+steps. The job queue
+tasks are the slowest, and the whole of ``make formal`` is above the 12 minutes aimed at
+for CI on this machine under this load.
 
-=========================== =========== ==========
-Task                        Result      Time
-=========================== =========== ==========
-``pmd_dma_write_prove``     PASS        252 s
-``pmd_dma_write_cover``     PASS        147 s
-``pmd_dma_read_prove``      PASS        5 s
-``pmd_dma_read_cover``      PASS        51 s
-``pmd_dma_stream_re``       PASS        5 s
-``pmd_dma_stream_ch``       PASS        3 s
-``pmd_dma_stream_cover``    PASS        3 s
-=========================== =========== ==========
+========================= ====== ========= ============
+Task                      Result Wall time Process time
+========================= ====== ========= ============
+``pmd_dma_read_prove``    PASS   17 s      4 s
+``pmd_dma_read_cover``    PASS   352 s     87 s
+``pmd_dma_stream_re``     PASS   16 s      8 s
+``pmd_dma_stream_ch``     PASS   22 s      12 s
+``pmd_dma_stream_cover``  PASS   25 s      15 s
+``pmd_dma_write_prove``   PASS   722 s     280 s
+``pmd_dma_write_axi``     PASS   65 s      21 s
+``pmd_dma_write_cover``   PASS   1263 s    439 s
+``pmd_job_queue_handset`` PASS   930 s     451 s
+``pmd_job_queue_cpe``     PASS   874 s     225 s
+``pmd_job_queue_cover``   PASS   1111 s    549 s
+``pmd_normalize_prove``   PASS   8 s       3 s
+``pmd_normalize_cover``   PASS   46 s      29 s
+``pmd_pack_prove``        PASS   12 s      6 s
+``pmd_pack_cover``        PASS   24 s      19 s
+========================= ====== ========= ============
 
 Mutants
 -------

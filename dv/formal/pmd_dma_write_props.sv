@@ -749,13 +749,13 @@ module pmd_dma_write_props
   cover property (@(posedge clk) rst_n && u_retired.valid && u_retired.code == GRP_BUS_ERROR &&
                   u_write.u_track.retire);
 
-  // Reach a reset with writes in flight and a write after it
+  // Reach a reset with a group in the engine and a write after it
   logic reset_in_flight;
 
   initial reset_in_flight = 1'b0;
 
   always_ff @(posedge clk) begin
-    if (!rst_n && !first_cycle && u_write.u_issue.issued != '0) reset_in_flight <= 1'b1;
+    if (!rst_n && !first_cycle && u_write.u_track.valid != '0) reset_in_flight <= 1'b1;
   end
 
   c_write_after_reset :

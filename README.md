@@ -116,8 +116,12 @@ Each figure names the command that measured it. Targets are the requirements'.
 | Capture of read BUS_ERROR, write BUS_ERROR and RING_FETCH after the error response | 2,000 cycles | 4 / 3 / 9 | `make test` (`test_top_cpe[fault_capture_latency]`) |
 | QRD initiation interval, handset / CPE | 48 / 192 cycles | 40 / 144 | `make test` (`test_qrd`) |
 | DMA read side, cycles per 8-layer 2-RB group at read latency 64 / 128 | 192 | 97 / 124 | `make test` (`test_dma_read[sustained_rate]`) |
-| Job queue neither loses nor duplicates a completion | proof | proved (k-induction) | `make formal` |
-| DMA write engine retires every group once and in order, read engine routes every beat to its stream | proof | proved (k-induction) | `make formal` |
+| Job queue neither loses nor duplicates a completion, with reset in any cycle | proof | proved (k-induction) | `make formal` |
+| DMA write engine retires every group once and in order, read engine routes every beat to its stream, with reset in any cycle | proof | proved (k-induction) | `make formal` |
+| AXI rules of the DMA read and write engines (valid held with a stable payload, burst shape, 4 KB, WLAST, outstanding limits) | proof | proved (k-induction) | `make formal` |
+| Abort drain of a DMA stream once its last read is answered, in cycles with `tready` high, RE / channel stream | 257 / 225 cycles | proved (k-induction) | `make formal` |
+| Group contexts: ingest allocates only a free one, in order, and the packer frees only one it holds, with reset in any cycle | proof | proved (k-induction, assume-guarantee at the packer's ports) | `make formal` |
+| Cycles from the job queue's last status input of the oldest job to its record push | 5 from the beat leaving the block | 1, proved (k-induction) | `make formal` |
 | Line and branch coverage of `rtl/` | 90 % | 91.9 % lines, 92.0 % branches | `make coverage` |
 | Mutants killed or proved equivalent, 38 rows (32 core, 6 DMA) | at most 2 waived | 31 killed, 6 proved, 1 waived | `make mutants` |
 
@@ -326,10 +330,14 @@ The test suite passes with these items open. Each has its reason.
     `test_top_cpe[completion_after_last_response]` checks that order directly. No test
     has a ring descriptor whose duplicate job ID leaves the queue between the descriptor's
     fetch and its entry into a slot, the case of design review finding CR8.
-15. The DMA's AXI rules (valid held until ready, burst limits, the 4 KB rule) are checked
-    in simulation by `pmd_axi_checker` and the CPE port monitor, and not proved. The DMA
-    proofs start in reset and stay out of it, so a reset in mid-traffic is covered by
-    simulation only.
+15. The AXI rules are proved on the DMA's read and write engines only. The descriptor
+    ring reader and the read arbiter, which sets the read ID, are checked by
+    `pmd_axi_checker` in simulation. The packer's RE order (every RE of a group leaves
+    once and in order, its status beat after its last LLR beat) is not proved and is
+    checked in simulation only. The context proofs and the packer's formal harness are of
+    the handset build. The last `make formal` took 38 minutes while other builds loaded
+    the machine, far above the 12 minutes aimed at for CI, and the job queue proof took
+    about half of it (see Proofs in the verification document for each task's time).
 16. Some paths meet timing before placement only because their wide nets are not yet
     buffered, and no full top has been placed. A reading of the RTL for such paths found
     these, most at risk first. The R inversion's filter state decides its input ready
