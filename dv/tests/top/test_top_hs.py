@@ -37,6 +37,8 @@ THROUGHPUT_GROUPS = 64 if SOAK_JOBS else 40
 TARGET_CYCLES_PER_RE = 4.0
 FAULT_BOUND = 2000
 OVERFLOW_GROUPS = 8
+RE_BUFFER_DEPTH = 512
+RE_BUFFER_GROUPS = 14
 FORCE_LMMSE = fixed.DET_LMMSE
 FORCE_KBEST = fixed.DET_KBEST
 AUTO = fixed.DET_AUTO
@@ -1693,6 +1695,49 @@ async def long_backpressure(dut):
     await env.run(body(), 40000)
 
 
+@cocotb.test()
+async def re_buffer_full(dut):
+    # Hold the LLR stream while 4-RB groups arrive, so that ingest fills the RE buffer
+    # before it runs out of contexts
+    env = await start(dut)
+    checker = dut.u_top.u_core.u_ingest.u_ingest_checker
+
+    async def body():
+        env.watch_inputs()
+        env.hold_output()
+        job = descriptor(env, layers=4, modulation=1, group_rbs=4, group_count=RE_BUFFER_GROUPS)
+        await env.start_job(job)
+
+        # Wait until the RE stream stops, then look at the buffer from the checker
+        quiet = 0
+        taken = -1
+        for cycle in range(20000):
+            await RisingEdge(dut.clk)
+            moved = env.packets_in["re"] != taken or (int(dut.re_tvalid.value) and int(dut.re_tready.value))
+            taken = env.packets_in["re"]
+            quiet = 0 if moved else quiet + 1
+            if quiet == 400:
+                break
+        assert quiet == 400, "the RE stream never stopped with the LLR stream held"
+        await ReadOnly()
+        occupancy = int(checker.occupancy.value)
+        contexts = int(checker.held.value)
+        dut._log.info(
+            "RE stream stopped in cycle %d after %d RE packets: %d REs in the buffer, %d contexts held",
+            cycle_now(), env.packets_in["re"], occupancy, contexts,
+        )  # fmt: skip
+        assert occupancy == RE_BUFFER_DEPTH, f"RE buffer holds {occupancy} REs, depth {RE_BUFFER_DEPTH}"
+        assert int(dut.re_tvalid.value) and not int(dut.re_tready.value), "RE beat not offered and held"
+
+        await RisingEdge(dut.clk)
+        await env.release_output()
+        env.set_pauses(output_busy=0.3)
+        await env.drain()
+        await env.check_registers()
+
+    await env.run(body(), 40000)
+
+
 # K-best path
 
 
@@ -1810,6 +1855,7 @@ CASES = {
     "throughput_kbest16": None,
     "throughput_kbest16_then_lmmse": None,
     "long_backpressure": None,
+    "re_buffer_full": None,
     "kbest_forced": None,
     "kbest_k_sequence": None,
     "kbest_mixed_backpressure": None,

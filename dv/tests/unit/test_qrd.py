@@ -29,6 +29,9 @@ GROUP_IDX_W = 16
 FAULT_RANK_DEFICIENT = 7
 MODELS = ("uncorrelated", "moderate", "high")
 
+# Group slots of the QRD, one row store word each (Storage in the microarchitecture document)
+GROUP_SLOTS = 16
+
 # Orthonormality of the extended Q, as max |Q1H Q1H^H + sigma_e^2 R^-H R^-1 - I| over
 # the L x L entries, computed in float from the integer outputs
 ORTHO_FLOOR = 2.0**-8
@@ -545,6 +548,41 @@ async def random_handshakes(dut):
 
 
 @cocotb.test()
+async def every_slot_held(dut):
+    bench, build, rng = await start(dut)
+    count = GROUP_SLOTS + 2
+    stall = (GROUP_SLOTS + 4) * build["period"]
+    groups = [random_group(rng, build, int(rng.integers(1, build["nt_max"] + 1)), "moderate") for _ in range(count)]
+    dut._log.info("offering %d groups back to back with out.ready low for %d cycles", count, stall)
+
+    # Hold the output until every slot has taken a group
+    checker = dut.u_qrd.u_qrd_checker
+    start_cycle = bench.cycle
+    held = []
+
+    async def watch():
+        while bench.cycle - start_cycle < stall - 2:
+            await FallingEdge(dut.clk)
+            held.append(int(checker.in_flight.value))
+
+    watcher = cocotb.start_soon(watch())
+    await bench.run(groups, stall_cycles=stall)
+    watcher.cancel()
+    taken = [cycle for cycle, _ in bench.accepted if cycle - start_cycle < stall]
+    dut._log.info(
+        "%d groups taken while the output was held, the last in cycle %d, checker count up to %d",
+        len(taken), taken[-1] - start_cycle, max(held),
+    )  # fmt: skip
+    assert len(taken) == GROUP_SLOTS, f"{len(taken)} groups taken with the output held, {GROUP_SLOTS} slots"
+    assert max(held) == GROUP_SLOTS, f"checker counted at most {max(held)} groups inside"
+
+    # Every result bit-exact once released
+    bench.check()
+    bench.check_faults()
+    dut._log.info("%d groups bit-exact after every slot was held", bench.checked)
+
+
+@cocotb.test()
 async def reset_in_traffic(dut):
     bench, build, rng = await start(dut)
     groups = [random_group(rng, build, build["nt_max"], "uncorrelated") for _ in range(6)]
@@ -707,6 +745,7 @@ POSITIVE_CASES = [
     "rank_threshold_boundary",
     "back_to_back_interval",
     "random_handshakes",
+    "every_slot_held",
     "reset_in_traffic",
 ]
 SOURCES = [
