@@ -44,6 +44,8 @@ THROUGHPUT_READ_LATENCY = 64
 ABORT_REACTION = 4
 RECORD_WAIT = 4000
 OVERFLOW_GROUPS = 6
+FAST_THEN_SLOW_GROUPS = 16
+SELECTOR_FULL_GROUPS = 48
 FORCE_LMMSE = fixed.DET_LMMSE
 FORCE_KBEST = fixed.DET_KBEST
 AUTO = fixed.DET_AUTO
@@ -315,6 +317,25 @@ async def saturated_inputs(dut):
     await run_corner(dut, [({"layers": 8, "modulation": 1}, full_scale)], expect_flag="INPUT_SAT")
 
 
+def y_at_limit(rng, job, groups):
+    out = []
+    for h_re, h_im, y_re, y_im in groups:
+        h_re, h_im = h_re // 64, h_im // 64
+        y_re = np.where(rng.random(y_re.shape) < 0.5, 32767, -32767).astype(np.int64)
+        y_im = np.where(rng.random(y_im.shape) < 0.5, 32766, -32768).astype(np.int64)
+        out.append((h_re, h_im, y_re, y_im))
+    return out
+
+
+@cocotb.test()
+async def y_overflow_groups(dut):
+    await run_corner(
+        dut,
+        [({"layers": 8, "modulation": 2}, y_at_limit), ({"layers": 1, "modulation": 0}, y_at_limit)],
+        expect_flag="Y_OVERFLOW",
+    )
+
+
 @cocotb.test()
 async def identical_peds(dut):
     await run_corner(
@@ -357,6 +378,58 @@ async def kbest_abort_k_change(dut):
         dut._log.info("job %d with K 4 bit-exact after both aborts", clean.job_id)
 
     await env.run(body(), 60000)
+
+
+@cocotb.test()
+async def kbest_fast_then_slow(dut):
+    # Give the K=8 job enough groups that the K=16 job behind it has its first group's
+    # parameters before the last K=8 RE is issued, so the two classes meet in the tree
+    env = await start(dut)
+
+    async def body():
+        fast = descriptor(env, layers=8, modulation=1, det_mode=FORCE_KBEST, k=8, group_count=FAST_THEN_SLOW_GROUPS)
+        slow = descriptor(env, layers=8, modulation=1, det_mode=FORCE_KBEST, k=16, group_count=2)
+        await env.start_job(fast, snr_db=15.0)
+        await env.start_job(slow, snr_db=15.0)
+        await env.drain()
+        await env.check_registers()
+        fast_end = env.monitor.status_time(cpe.status_address(fast, fast.group_count - 1))
+        slow_first = env.monitor.status_time(cpe.status_address(slow, 0))
+        dut._log.info(
+            "K=8 job of %d groups and K=16 job bit-exact, last K=8 status block in cycle %d, first K=16 in %d",
+            fast.group_count, fast_end, slow_first,
+        )  # fmt: skip
+
+    await env.run(body(), 60000)
+
+
+@cocotb.test()
+async def selector_full(dut):
+    # The R inversion takes a group every 154 cycles and the QRD every 144, so a long job
+    # fed at the QRD's rate leaves finished groups waiting in the QRD and the selector
+    env = await start(dut)
+    core = dut.u_top.u_core
+    job = descriptor(env, layers=8, modulation=2, group_rbs=cpe.MIN_RBS, group_count=SELECTOR_FULL_GROUPS)
+    most = {"qrd": 0, "select": 0}
+
+    async def watch():
+        while True:
+            await FallingEdge(dut.clk)
+            most["qrd"] = max(most["qrd"], int(core.u_qrd.u_qrd_checker.in_flight.value))
+            most["select"] = max(most["select"], int(core.u_select.u_select_checker.held.value))
+
+    async def body():
+        watcher = cocotb.start_soon(watch())
+        await env.start_job(job)
+        await env.drain()
+        watcher.cancel()
+        await env.check_registers()
+        dut._log.info(
+            "%d groups bit-exact, at most %d groups in the QRD and %d in the selector",
+            job.group_count, most["qrd"], most["select"],
+        )  # fmt: skip
+
+    await env.run(body(), 40 * SELECTOR_FULL_GROUPS * 48)
 
 
 # Abort
@@ -1622,7 +1695,10 @@ CASES = {
     "sigma_zero": None,
     "zero_energy_layer": None,
     "saturated_inputs": None,
+    "y_overflow_groups": None,
     "identical_peds": None,
+    "kbest_fast_then_slow": None,
+    "selector_full": None,
     "kbest_abort_k_change": None,
     "abort_queued": None,
     "abort_running_reads_outstanding": None,
