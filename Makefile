@@ -175,7 +175,8 @@ test:
 	run $(PYTHON) -m pytest -n $(TEST_JOBS) --dist loadfile
 
 # Rerun the tests with coverage, then merge and annotate. Line and branch
-# totals count rtl/ only; cover points come from the checkers.
+# totals count rtl/ only. Cover points come from the checkers, and each
+# build must hit the points that dv/cover_points.csv requires of it.
 COVERAGE_MIN := 90
 
 coverage:
@@ -201,6 +202,7 @@ coverage:
 	echo "coverage: cover points"
 	run verilator_coverage --filter-type user --annotate $(BUILD_DIR)/coverage/user \
 	  $(BUILD_DIR)/coverage/coverage.dat | tee $(BUILD_DIR)/coverage/user_summary.txt
+	run $(PYTHON) dv/cover_points.py $(BUILD_DIR)/coverage/coverage.dat || status=1
 	for kind in line branch; do
 	  percent=$$(awk -v kind=$$kind '$$1 == kind && $$2 == ":" { sub("%", "", $$3); print $$3 }' \
 	    $(BUILD_DIR)/coverage/rtl_summary.txt)

@@ -58,7 +58,8 @@ Test                    Stimulus and checks
                         abort that ignores the flush; values against the model
 ``test_qrd``            Bit-exact R, Q1H and perm for every layer count and channel type,
                         singular channels, zero layer, rank threshold, initiation interval,
-                        random handshakes, reset, and checker probes
+                        random handshakes, every group slot held with the output stalled,
+                        reset, and checker probes
 ``test_recip``          Every 16-bit mantissa, edge values and random inputs
 ``test_select``         Random groups and tables, threshold boundaries, throughput
 ``test_rinv``           Every broadcast field for every shape and detector, interval, reset
@@ -190,6 +191,8 @@ Case                                     Purpose
 ``throughput_kbest16_then_lmmse``        Cycles per RE of a 40-group LMMSE job submitted straight
                                          after a 16-group K=16 job, against 4 (DR5)
 ``long_backpressure``                    Output held off while many groups are in the block (DR1)
+``re_buffer_full``                       Output held off while 4-RB groups arrive, until ingest
+                                         holds an RE beat with all 512 REs of the RE buffer taken
 ``kbest_forced``, ``kbest_k_sequence``,  K-best at every K class, falling K, modulation and
 ``kbest_mixed_backpressure``             layers back to back (DR2), both detectors in one job under
                                          backpressure (DR1)
@@ -246,8 +249,14 @@ Case                                Purpose
 ``sigma_zero``,                     clean 8-layer job
 ``zero_energy_layer``,
 ``saturated_inputs``
+``y_overflow_groups``               Received samples at full scale on groups of 8 and 1 layers,
+                                    so that every group raises Y_OVERFLOW and both INPUT_SAT events
 ``identical_peds``                  K-best with every candidate of a level at the same PED
                                     (orthogonal channel, no received signal)
+``kbest_fast_then_slow``            A 16-group K=8 job and a K=16 job behind it, long enough that
+                                    the first K=16 RE enters the tree right behind the last K=8 RE
+``selector_full``                   A 48-group job of 8-layer 2-RB groups read at full rate, in
+                                    which the selector holds two groups for the R inversion
 ``kbest_abort_k_change``            Running K=16 job and the K=8 job behind it aborted while no
                                     write response returns, then a job with K=4 (DR2, DR9)
 ``abort_queued``                    Queued job aborted while reads are held, nothing read for it
@@ -594,9 +603,9 @@ Coverage
 
 ``make coverage`` runs ``make test`` with Verilator line and user coverage, writes one
 coverage file per simulation run, merges them, reports the line and branch totals over
-``rtl/`` and the checkers' cover points, and fails when lines or branches are below 90 %.
-CI runs it in place of a plain ``make test``. The cover points are reported but not
-checked against a target.
+``rtl/`` and the checkers' cover points, and fails when lines or branches are below 90 % or
+when a cover point that the cover point list requires of a build was not hit there. CI
+runs it in place of a plain ``make test``.
 
 ================================================ ============ ============================
 Measure                                          Result       Run
@@ -612,11 +621,49 @@ count as never-run lines, and the sorter engines of the first two levels, which 
 and eight parents, leave part of each loop unrun. These account for most of the drop from
 94.4 % to 91.3 % of lines when the sorter engines were sized by level.
 
-A cover point is counted for each checker instance in each build that compiles it, so
-the total counts most cover statements several times. ``write_bursts_full`` and
-``fault_merge_both_sides`` reach eight write bursts in flight on the AXI master and a
-fault in both queues of the DMA fault merge, and each checks the checker's own count.
-One cover statement, the QRD holding a group in every one of its 16 slots, is not
-reached from the ports of either top. In top-level runs made to reach it, which held the LLR output or fed groups at the
-QRD's rate and are not kept in the suite, its output was never held, so it held at most 11
-groups in the CPE and 12 in the handset, its latency over its interval.
+Cover points
+~~~~~~~~~~~~
+
+Each cover statement of a bound checker is counted once per build. The build is the top
+module of the simulation, the first name in the point's hierarchy in the coverage file:
+``pmd_top_hs_tb``, ``pmd_top_cpe_tb``, or the top of a unit bench (for example
+``pmd_qrd_tb``). The hits of every instance of a checker in a build are added, so the RAM
+checker's point is hit in a build once any RAM wrapper of that build reads a word in the
+cycle it is written. A unit bench counts as one build over all of its parameter sets,
+because they share its hierarchy.
+
+``dv/cover_points.csv`` lists every checker, cover statement and build, and its Required
+column holds one of these values:
+
+============= ==========================================================================
+Required      Meaning
+============= ==========================================================================
+``yes``       The point must be hit in this build.
+``no``        The point cannot be reached in this build, for the reason given. A hit
+              fails the check, because the reason would then be wrong.
+``elsewhere`` The point can be reached here, but the tests that reach it run in the build
+              that the reason names, where it is required.
+``open``      Whether the point can be reached here is not settled. It is printed on
+              every run and does not fail the check (README, known issues).
+============= ==========================================================================
+
+``dv/cover_points.py`` runs at the end of ``make coverage``. It reads the list and the
+merged coverage file, prints the hits of each build and fails when:
+
+- a point required in a build was not hit there;
+- a point in the coverage data is not in the list, or a listed point is not in the data;
+- a point listed as unreachable was hit;
+- a point required elsewhere is required in no build;
+- a line of either file cannot be parsed.
+
+When you add a checker or a cover statement, add a row for every build that compiles it,
+with ``yes`` wherever a test reaches it. The check names each point that the list lacks.
+You can run it alone on a merged file with
+``python3 dv/cover_points.py build/coverage/coverage.dat``.
+
+COVER_RESULTS
+
+.. csv-table:: Cover points by build
+   :file: ../dv/cover_points.csv
+   :header-rows: 1
+   :widths: 20, 18, 16, 9, 37

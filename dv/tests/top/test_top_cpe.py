@@ -405,8 +405,8 @@ async def kbest_fast_then_slow(dut):
 
 @cocotb.test()
 async def selector_full(dut):
-    # The R inversion takes a group every 154 cycles and the QRD every 144, so a long job
-    # fed at the QRD's rate leaves finished groups waiting in the QRD and the selector
+    # The R inversion takes a group every 154 cycles and the QRD one every 144, so a long
+    # job read at full rate makes groups wait for the R inversion in the selector
     env = await start(dut)
     core = dut.u_top.u_core
     job = descriptor(env, layers=8, modulation=2, group_rbs=cpe.MIN_RBS, group_count=SELECTOR_FULL_GROUPS)

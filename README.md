@@ -78,7 +78,7 @@ ASAP7 (`$FLOW_HOME`) are needed for synthesis and layout only.
 | `make lint` | Verible format check, Verilator `-Wall` and slang on `rtl/pmd_hs.f` and `rtl/pmd_cpe.f` |
 | `make elab` | Yosys elaboration of both tops: latches, loops, undriven and multiply driven nets |
 | `make formal` | SymbiYosys proofs in `dv/formal` |
-| `make coverage` | `make test` with line, branch and cover-point coverage, failing below 90 % |
+| `make coverage` | `make test` with line, branch and cover-point coverage, failing below 90 % or on a required cover point not hit |
 | `make mutants` | The mutant table in `dv/mutants` against each row's test, and the equivalence proofs |
 | `make accuracy` | Uncoded BER of the fixed-point model against the float64 model |
 | `make synth SYNTH_TOP=...` | OpenROAD flow synthesis at 425 MHz on ASAP7, with a per-unit area report |
@@ -284,14 +284,17 @@ The test suite passes with these items open. Each has its reason.
    and the normalizer keeps its read-error bit, which the handset never needs. The job
    queue's checker, formal harness and unit test drive these inputs in the handset
    configuration too, so cutting them there needs the same parameter in all three.
-6. The checkers' cover points are reported by `make coverage` but not checked against a
-   target. 200 of 277 were hit, counted per checker instance and build. Eight write bursts
-   in flight on the AXI master and a fault in both queues of the DMA fault merge are
-   reached by `test_top_cpe[write_bursts_full]` and `test_top_cpe[fault_merge_both_sides]`,
-   which also check the checkers' own counts. The QRD holding a group in every one of its
-   16 slots is the one cover statement that no build reaches. Nothing behind the QRD held
-   its output in any run made to reach it, so at most its latency over its interval (11
-   groups in the CPE, 12 in the handset) was inside it.
+6. `make coverage` checks the checkers' cover points against `dv/cover_points.csv`, which
+   gives each point and build a reason wherever the point is not required there. The RAM
+   checker's read of a word in the cycle it is written is open in both tops and in the unit
+   benches other than the RAM benches: the CPE reaches it in the QRD row store, on macros
+   that do not define that read (known issue 3), and no handset run reaches it. The QRD
+   holding a group in all 16 of its slots is reached only by `test_qrd` every_slot_held.
+   From the ports it cannot be reached, because only the R inversion holds the QRD output
+   and it takes groups about as fast as the QRD (31 cycles against 40 in the handset, 154
+   against 144 in the CPE). The figures of the check (Coverage in the verification
+   document) come from a full `make coverage` run followed by the new cases alone against
+   the same builds, and the whole target has not been rerun since the cases were added.
 7. Six mutants are proved equivalent by eqy at reduced array sizes (NR 2 and NT_MAX 2 or
    4), not at the shipped sizes. Each proof file gives its sizes and why they are enough.
    M31 is waived, because its extra pipeline beat after reset is dropped by idle sorters
