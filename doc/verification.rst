@@ -612,7 +612,7 @@ Measure                                          Result       Run
 ================================================ ============ ============================
 Lines of ``rtl/``                                91.9 %       ``make coverage``
 Branches of ``rtl/``                             92.0 %       ``make coverage``
-Checker cover points hit, counted per build      200 of 277   ``make coverage``
+Checker cover points hit, counted per instance   200 of 277   ``make coverage``
 ================================================ ============ ============================
 
 Lines and branches are also counted per instance. Functions that run only at elaboration,
@@ -661,7 +661,42 @@ with ``yes`` wherever a test reaches it. The check names each point that the lis
 You can run it alone on a merged file with
 ``python3 dv/cover_points.py build/coverage/coverage.dat``.
 
-COVER_RESULTS
+The check was measured in two steps, on the default seeds. A full ``make coverage
+TEST_JOBS=3`` ran before the five cases below were added. Its coverage files were then
+merged with those of the new cases, each run alone with ``PMD_COVERAGE=1`` against the same
+Verilator builds, and ``dv/cover_points.py`` read the merged file. The whole target has not
+been rerun with the new cases.
+
+============================================== ==================== ====================
+Measure                                        Before the new cases With the new cases
+============================================== ==================== ====================
+Required points hit                            119 of 124           124 of 124
+Points listed as unreachable                   12                   12
+Points required in another build               12                   12
+Open points                                    8                    8
+============================================== ==================== ====================
+
+======================================== ================== ============================ ========
+Point                                    Build              Case                         Run time
+======================================== ================== ============================ ========
+``pmd_qrd_checker.c_full``               ``pmd_qrd_tb``     ``test_qrd`` every_slot_held 5 s
+``pmd_ingest_checker.c_re_buffer_full``  ``pmd_top_hs_tb``  ``re_buffer_full``           45 s
+``pmd_ingest_checker.c_input_sat_twice`` ``pmd_top_cpe_tb`` ``y_overflow_groups``        53 s
+``pmd_kbest_checker.fast_then_slow``     ``pmd_top_cpe_tb`` ``kbest_fast_then_slow``     82 s
+``pmd_select_checker.c_full``            ``pmd_top_cpe_tb`` ``selector_full``            135 s
+======================================== ================== ============================ ========
+
+The run times are those of the coverage builds on the shared machine. every_slot_held also
+passed with the CPE parameters (32 s), in a build without coverage. ``y_overflow_groups``
+was measured under the name ``y_overflow``, which also selects ``fault_capture_y_overflow``,
+so it was renamed. In ``selector_full`` the QRD held at most 11 groups and the selector
+two. A 24-group version of the same job did not fill the selector.
+
+The QRD holding a group in every one of its 16 slots is reached only in its unit bench,
+where every_slot_held holds ``out.ready`` low while groups are offered back to back. The
+unit takes exactly 16 groups, the checker counts 16 inside, and every result is bit-exact
+with the model once the output is released. The list gives the reasons why neither top
+can reach it.
 
 .. csv-table:: Cover points by build
    :file: ../dv/cover_points.csv
