@@ -119,6 +119,7 @@ Each figure names the command that measured it. Targets are the requirements'.
 | Job queue neither loses nor duplicates a completion | proof | proved (k-induction) | `make formal` |
 | DMA write engine retires every group once and in order, read engine routes every beat to its stream | proof | proved (k-induction) | `make formal` |
 | Line and branch coverage of `rtl/` | 90 % | 91.9 % lines, 92.0 % branches | `make coverage` |
+| Checker cover points required in their builds by `dv/cover_points.csv` | every one hit | 124 of 124, 119 before the five cases added for them | `make coverage`, then those cases alone (known issue 6) |
 | Mutants killed or proved equivalent, 38 rows (32 core, 6 DMA) | at most 2 waived | 31 killed, 6 proved, 1 waived | `make mutants` |
 
 Synthesis of single units through their test wrappers, before placement, at the slow
