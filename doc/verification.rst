@@ -613,6 +613,7 @@ Measure                                          Result       Run
 Lines of ``rtl/``                                91.9 %       ``make coverage``
 Branches of ``rtl/``                             92.0 %       ``make coverage``
 Checker cover points hit, counted per instance   200 of 277   ``make coverage``
+Required cover points hit, by checker and build  119 of 124   ``make coverage``
 ================================================ ============ ============================
 
 Lines and branches are also counted per instance. Functions that run only at elaboration,
@@ -662,15 +663,20 @@ You can run it alone on a merged file with
 ``python3 dv/cover_points.py build/coverage/coverage.dat``.
 
 The check was measured in two steps, on the default seeds. A full ``make coverage
-TEST_JOBS=3`` ran before the five cases below were added. Its coverage files were then
-merged with those of the new cases, each run alone with ``PMD_COVERAGE=1`` against the same
-Verilator builds, and ``dv/cover_points.py`` read the merged file. The whole target has not
-been rerun with the new cases.
+TEST_JOBS=3`` ran before the five cases below were added, and all 372 tests passed. Most
+of its coverage files were deleted before the target merged them, so its merge and
+annotate commands were run by hand on a copy merged minutes earlier and the one file
+written after it. That gives the line, branch and cover point totals of the table above.
+The result was then merged with the coverage files of the new cases, each run alone with
+``PMD_COVERAGE=1`` against the same Verilator builds, and ``dv/cover_points.py`` read both
+merged files. The whole target has not been rerun with the new cases.
 
 ============================================== ==================== ====================
 Measure                                        Before the new cases With the new cases
 ============================================== ==================== ====================
 Required points hit                            119 of 124           124 of 124
+Checker instance points hit                    200 of 277           205 of 277
+Branches of ``rtl/``                           92.0 %               92.1 %
 Points listed as unreachable                   12                   12
 Points required in another build               12                   12
 Open points                                    8                    8
