@@ -695,7 +695,7 @@ Point                                    Build              Case                
 The run times are those of the coverage builds on the shared machine. every_slot_held also
 passed with the CPE parameters (32 s), in a build without coverage. ``y_overflow_groups``
 was measured under the name ``y_overflow``, which also selects ``fault_capture_y_overflow``,
-so it was renamed. In ``selector_full`` the QRD held at most 11 groups and the selector
+so it was renamed, and it passed alone under its new name in 8 s on a less loaded machine. In ``selector_full`` the QRD held at most 11 groups and the selector
 two. A 24-group version of the same job did not fill the selector.
 
 The QRD holding a group in every one of its 16 slots is reached only in its unit bench,
