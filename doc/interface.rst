@@ -411,6 +411,18 @@ the job's last group index, so the job completes once its input has ended and no
 groups holds a context, which also covers a job that holds no context at all. Ingest then
 starts the next job, and later packets of the aborted job are STRAY.
 
+Packets are matched by their headers alone. Once the aborted job's record has been popped,
+its job ID can be submitted again, and in the handset a packet of the aborted job that
+ingest has not yet dropped when a job with that ID starts is classified against the new job
+like the new job's own packets. A MATCH is read as the new job's group, with the aborted
+job's data, an AHEAD packet makes the new job's groups before it MALFORMED, and a lower
+group index is STRAY. While no job is started, ingest takes at most two beats of each
+stream and holds the rest, so a late packet of an aborted job waits at the input for the
+next job that starts. Before you reuse the ID of an aborted handset job, make sure that no
+packet of that job can still reach the block, or submit the next job with another ID. In the
+CPE the flush keeps every packet of the aborted job away from later jobs (see Abort in the
+CPE).
+
 The REs of the job that were issued before the abort still pass through the detectors, and
 their LLRs are dropped in the packer.
 
@@ -636,7 +648,11 @@ Interrupt cause set and cleared together The cause stays set
 Fault counter increment and write        The counter reads zero afterwards
 Two faults in one cycle                  Both counted, the lower code captured
 Descriptor with the ID of a held slot    Rejected as DESC_DUP_ID
+Aborted job's ID reused, packet queued   Handset: the packet is classified against the new job by its
+                                         header (see Abort). CPE: impossible, the flush drops it first
 JOB_SUBMIT and a ring descriptor (CPE)   The APB submit is entered first, the ring descriptor later
+Waiting ring descriptor meets a pop      Validated when it enters, after the pop, so the ID of the
+                                         popped job is no duplicate
 ABORT and a ring descriptor (CPE)        The abort is judged first, the descriptor enters 2 or more cycles after it
 RING_TAIL write during a descriptor read The read completes, the new tail is used from the next cycle
 HALTED cleared as a fetch error halts    The ring stays halted

@@ -790,6 +790,50 @@ async def abort_started_idle(dut):
     await env.run(body(), 20000)
 
 
+@cocotb.test()
+async def aborted_id_reused_packet_queued(dut):
+    # A late packet of an aborted job waits at the input and is matched to the job that reuses its ID
+    env = await start(dut)
+
+    async def body():
+        aborted = descriptor(env, layers=2, group_count=2)
+        await env.submit(aborted)
+        await env.cycles(20)
+        await env.abort(aborted.job_id, started=True)
+        await env.wait_records(1)
+
+        # Send group 1 of the aborted job after its input has ended
+        late = draw_job(env.rng, aborted)
+        env.send_group(aborted.job_id, 1, late[1])
+        await env.cycles(100)
+        await FallingEdge(dut.clk)
+        waiting = [name for name in ("ch", "re") if int(getattr(dut, f"{name}_tvalid").value)]
+        held = [name for name in ("ch", "re") if not int(getattr(dut, f"{name}_tready").value)]
+        assert waiting == held == ["ch", "re"], f"late packets not held at the input: valid {waiting}, held {held}"
+        dut._log.info("group 1 of aborted job %d held at both inputs with no job started", aborted.job_id)
+
+        # Reuse the ID once the record is popped, then start a job with a new ID
+        await env.pop_available()
+        reuse = descriptor(env, job_id=aborted.job_id, layers=2, group_count=2)
+        groups = draw_job(env.rng, reuse)
+        await env.submit(reuse)
+        env.send_job(reuse, groups)
+        clean = descriptor(env, layers=3, modulation=2, group_count=1)
+        await env.start_job(clean)
+        reused = [frame["group"].code for frame in env.model.frames if frame["job_id"] == reuse.job_id]
+        assert reused == [pk.GROUP_MALFORMED, pk.GROUP_OK], f"model codes of the reusing job: {reused}"
+        assert env.model.count_range(pk.FAULT_PKT_STRAY) == (4, 4)
+        await env.drain()
+        await env.check_registers()
+        dut._log.info(
+            "job %d reused the ID: group 0 MALFORMED, group 1 detected from the aborted job's late packets, "
+            "its own four packets STRAY at job %d, all as the model predicts",
+            reuse.job_id, clean.job_id,
+        )  # fmt: skip
+
+    await env.run(body(), 30000)
+
+
 # Requests that meet
 
 
@@ -1791,6 +1835,7 @@ CASES = {
     "abort_partial_input": None,
     "abort_context_wait": None,
     "abort_started_idle": None,
+    "aborted_id_reused_packet_queued": None,
     "abort_all_then_clean": None,
     "meet_completion_push_pop": None,
     "meet_table_write": None,
