@@ -287,6 +287,51 @@ class MemorySlave:
 # Port monitor
 
 
+class StatusOrder:
+    """Write bursts against the groups' status blocks.
+
+    A status block may be issued only once every LLR line of its group has its write
+    response. A group of an aborted job may close early, so it needs the responses of
+    the LLR lines issued by then, and no LLR line of a group may follow its status
+    block. lookup(address) gives (LLR lines, aborted) of the group whose status block
+    is at address, or None.
+    """
+
+    def __init__(self, lookup):
+        self.lookup = lookup
+        self.reset()
+
+    def reset(self):
+        self.issued = set()
+        self.acknowledged = set()
+        self.closed = {}
+
+    def burst(self, address, beats):
+        """An AW handshake. Returns the errors it shows."""
+        errors = []
+        lines = [address + BEAT_BYTES * beat for beat in range(beats)]
+        late = [line for line in lines if line in self.closed]
+        if late:
+            errors.append(f"LLR line {late[0]:#x} issued after the status block {self.closed[late[0]]:#x}")
+        group = self.lookup(address) if beats == 1 else None
+        if group is not None:
+            llr_lines, aborted = group
+            waiting = [
+                line
+                for line in llr_lines
+                if line not in self.acknowledged and (line in self.issued or not aborted)
+            ]
+            if waiting:
+                errors.append(f"status block {address:#x} issued before the responses of {len(waiting)} LLR lines")
+            self.closed.update((line, address) for line in llr_lines)
+        self.issued.update(lines)
+        return errors
+
+    def response(self, address, beats):
+        """A write response of the burst at address."""
+        self.acknowledged.update(address + BEAT_BYTES * beat for beat in range(beats))
+
+
 class PortMonitor:
     """Watches the AXI master every cycle: handshake rules, reset, limits and timing."""
 
@@ -305,8 +350,7 @@ class PortMonitor:
         self.writes_waiting = collections.deque()
         self.max_reads = 0
         self.max_writes = 0
-        self.acknowledged = set()
-        self.issued = set()
+        self.status_order = StatusOrder(env.status_group)
         self.reads_done = []
         self.watched = {}
         self.data_beat = 0
@@ -346,6 +390,7 @@ class PortMonitor:
                 self.reads_in_flight.clear()
                 self.ring_reads_in_flight = 0
                 self.writes_waiting.clear()
+                self.status_order.reset()
                 continue
             if was_reset:
                 was_reset = False
@@ -403,8 +448,8 @@ class PortMonitor:
                 self.max_writes = max(self.max_writes, len(self.writes_waiting))
                 if len(self.writes_waiting) > WRITE_BURSTS_MAX:
                     self._error(f"{len(self.writes_waiting)} write bursts in flight")
-                self._check_status_order(address, beats)
-                self.issued.update(address + BEAT_BYTES * beat for beat in range(beats))
+                for error in self.status_order.burst(address, beats):
+                    self._error(error)
             wvalid, wready = self.value("wvalid"), self.value("wready")
             if in_burst and not wvalid:
                 self._error("wvalid low inside a burst")
@@ -415,23 +460,11 @@ class PortMonitor:
                 if self.writes_waiting:
                     address, beats = self.writes_waiting.popleft()
                     self.responses.append((cycle, address, beats, response))
-                    self.acknowledged.update(address + BEAT_BYTES * beat for beat in range(beats))
+                    self.status_order.response(address, beats)
                 else:
                     self.stale_responses += 1
                 if response >= cpe.SLVERR:
                     self.write_errors.append(cycle)
-
-    def _check_status_order(self, address, beats):
-        # A status block goes out only after the write responses of its group's LLR bursts
-        blocks = self.env.status_blocks()
-        if beats == 1 and address not in blocks:
-            blocks = self.env.status_blocks(refresh=True)
-        group = blocks.get(address)
-        if group is None:
-            return
-        waiting = [line for line in group if line in self.issued and line not in self.acknowledged]
-        if waiting:
-            self._error(f"status block {address:#x} issued before the responses of {len(waiting)} LLR lines")
 
     def watch_line(self, address):
         """Note the cycle in which the group read beat of this line is taken."""
@@ -600,12 +633,18 @@ class CpeEnv(TopEnv):
         if not any(start <= address and end <= start + size for start, size in self.read_regions):
             self.monitor._error(f"group read at {address:#x}, {beats} beats, outside every job's input buffers")
 
-    def status_blocks(self, refresh=False):
-        if refresh:
-            self._status_blocks = {
-                frame["status_address"]: frame["llr_addresses"] for frame, _ in self.model.regions()
-            }
-        return self._status_blocks
+    def forget_status_blocks(self):
+        self._status_blocks = {}
+
+    def status_group(self, address):
+        """(LLR lines, aborted) of the group whose status block is at address, or None."""
+        if address not in self._status_blocks:
+            self._status_blocks = {frame["status_address"]: frame for frame, _ in self.model.regions()}
+        frame = self._status_blocks.get(address)
+        if frame is None:
+            return None
+        aborted = any(job.aborted and any(group is frame["group"] for group in job.groups) for job in self.model.jobs)
+        return frame["llr_addresses"], aborted
 
     # Registers and ring
 

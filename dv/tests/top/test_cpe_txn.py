@@ -3,6 +3,7 @@
 import numpy as np
 import pytest
 
+from pmd_cpe_env import StatusOrder
 from pmd_model import cpe, fixed, txn
 from pmd_model import packets as pk
 
@@ -313,3 +314,50 @@ def test_abort_settle_rejects_a_late_whole_group(model):
     written = aborted_memory(model, descriptor, whole=0, closed_lines=1, lone=2)
     with pytest.raises(AssertionError, match="left whole"):
         model.settle_abort(1, written, {cpe.status_address(descriptor, 0)})
+
+
+# Status block order of the port monitor
+
+
+def status_order(aborted=False):
+    llr_lines = [0x1000, 0x1010, 0x1020]
+    order = StatusOrder(lambda address: (llr_lines, aborted) if address == 0x1030 else None)
+    return order, llr_lines
+
+
+def test_status_order_checker_fires():
+    # A status block issued before the last LLR burst of its group, so before its response
+    order, lines = status_order()
+    assert order.burst(lines[0], 2) == []
+    order.response(lines[0], 2)
+    errors = order.burst(0x1030, 1)
+    print(f"status block before the last LLR burst: {errors}")
+    assert len(errors) == 1 and "before the responses of 1 LLR lines" in errors[0]
+
+    # The last LLR burst issued but not yet answered
+    order, lines = status_order()
+    assert order.burst(lines[0], 2) == [] and order.burst(lines[2], 1) == []
+    order.response(lines[0], 2)
+    errors = order.burst(0x1030, 1)
+    print(f"status block before the last response: {errors}")
+    assert len(errors) == 1
+
+    # An LLR burst of a closed group
+    order, lines = status_order(aborted=True)
+    assert order.burst(lines[0], 1) == []
+    order.response(lines[0], 1)
+    assert order.burst(0x1030, 1) == [], "an aborted group closed after its first line was refused"
+    errors = order.burst(lines[1], 2)
+    print(f"LLR burst after the status block of an aborted group: {errors}")
+    assert len(errors) == 1 and "after the status block" in errors[0]
+
+
+def test_status_order_passes_in_order():
+    order, lines = status_order()
+    assert order.burst(lines[0], 2) == [] and order.burst(lines[2], 1) == []
+    order.response(lines[0], 2)
+    order.response(lines[2], 1)
+    assert order.burst(0x1030, 1) == []
+    order.response(0x1030, 1)
+    assert order.burst(0x2000, 16) == [], "a burst of another buffer was refused"
+    print("status block after every LLR response passes")
