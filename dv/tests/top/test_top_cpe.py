@@ -19,6 +19,7 @@ from pmd_cpe_env import (
     draw_groups,
 )
 from pmd_env import (
+    ApbCycles,
     cycle_now,
     model_flags,
     overflow_last_re,
@@ -424,7 +425,7 @@ async def abort_while_writing(dut):
         second = cpe.group_base(running, 1)
         def second_begun():
             begun = any(address >= second for _, address, _ in env.monitor.writes)
-            return begun and first_done in env.monitor.acknowledged
+            return begun and first_done in env.monitor.status_order.acknowledged
 
         await wait_until(env, second_begun, 30000, "second group's LLR bursts")
         await env.abort(running.job_id, started=True)
@@ -1448,6 +1449,116 @@ async def submit_meets_ring(dut):
     await env.run(body(), 30000)
 
 
+class RingProbe:
+    """Ring descriptors on the submit path and completion pops, from the bound checkers.
+
+    Each list holds the cycles, sampled at falling edges like the cycle-exact APB driver,
+    in which the fetched descriptor was offered, entered, and a record was popped.
+    """
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.ring = dut.u_top.u_dma.u_read_side.u_ring.u_dma_ring_checker
+        self.queue = dut.u_top.u_core.u_job_queue.u_job_queue_checker
+        self.offered = []
+        self.entered = []
+        self.pops = []
+        cocotb.start_soon(self._run())
+
+    async def _run(self):
+        while True:
+            await FallingEdge(self.dut.clk)
+            await ReadOnly()
+            if not int(self.dut.rst_n.value):
+                continue
+            cycle = cycle_now()
+            if int(self.ring.submit_valid.value):
+                self.offered.append(cycle)
+                if int(self.ring.submit_accept.value):
+                    self.entered.append(cycle)
+            if int(self.queue.completion_pop.value):
+                self.pops.append(cycle)
+
+    def first(self, name, after):
+        return next((cycle for cycle in getattr(self, name) if cycle >= after), None)
+
+
+@cocotb.test()
+async def ring_duplicate_popped(dut):
+    # A ring descriptor carries the ID of a job whose record is popped between the
+    # descriptor's fetch and its entry. It is validated at entry, so it is no duplicate.
+    env = await start(dut, read_latency=8)
+    probe = RingProbe(dut)
+    apb = ApbCycles(dut, env.apb)
+    outcomes = []
+
+    async def fill_and_fetch():
+        """Three held records, the first of them the twin's, a descriptor read of its ID
+        gated in flight, and the last slot taken over APB. Returns (twin, fetched)."""
+        twin, *others = [descriptor(env, layers=1, modulation=0, group_count=1) for _ in range(3)]
+        for job in (twin, *others):
+            await env.start_job(job)
+        await env.wait_records(3)
+        fetched = descriptor(env, job_id=twin.job_id, layers=2, modulation=1, group_count=2)
+        env.place(fetched, draw_groups(env.rng, fetched))
+        env.ring_store(fetched)
+        entry = env.model.ring_entry(env.ring_tail)
+        env.slave.gate_reads(lambda line: entry <= line < entry + cpe.DESCRIPTOR_BYTES)
+        issued = len(ring_reads(env))
+        env.ring_tail = (env.ring_tail + 1) % (2 * env.model.ring["size"])
+        await env.write(pk.RING_TAIL, env.ring_tail)
+        await wait_until(env, lambda: len(ring_reads(env)) > issued, 2000, "descriptor read")
+        await env.start_job(descriptor(env, layers=3, group_count=1))
+        env.model.write_tail(env.ring_tail)
+        assert env.model.slots_in_use() == pk.SLOTS and env.model.ring["head"] != env.ring_tail
+        await wait_until(env, lambda: env.slave.gated_at is not None, 2000, "gated descriptor beat")
+        return twin, fetched
+
+    async def release_at(cycle):
+        while cycle_now() < cycle:
+            await FallingEdge(dut.clk)
+        env.slave.release_reads()
+
+    async def pop_at(cycle, twin):
+        want = env.model.pending_records()[0]
+        popped, record, error = await apb.access(pk.COMPLETION, at=cycle)
+        env.model.pop()
+        assert not error and record == want, f"popped {pk.parse_completion(record)}, expected {want:#x}"
+        assert pk.parse_completion(record).job_id == twin.job_id
+        return popped
+
+    async def body():
+        await env.ring_setup(8)
+        arrival = None
+        for offset in (24, -3, -1, 0, 1, 2):
+            twin, fetched = await fill_and_fetch()
+            release = cycle_now() + 8
+            cocotb.start_soon(release_at(release))
+            if arrival is None:
+                await wait_until(env, lambda: probe.first("offered", release) is not None, 2000, "fetched descriptor")
+                arrival = probe.first("offered", release) - release
+            popped = await pop_at(release + arrival + offset, twin)
+            await wait_until(env, lambda: probe.first("entered", release) is not None, 2000, "ring entry")
+            offered, entered = probe.first("offered", release), probe.first("entered", release)
+            assert offered == release + arrival, f"descriptor offered in cycle {offered}, {release + arrival} aimed at"
+            assert probe.first("pops", release) == popped, f"pop seen in cycle {probe.first('pops', release)}"
+            assert entered > popped, f"descriptor entered in cycle {entered}, before the pop in cycle {popped}"
+            waited = popped in probe.offered
+            outcomes.append((offset, popped - offered, entered - popped, waited))
+            dut._log.info(
+                "job %d popped %d cycles after descriptor %d was offered, %s; the descriptor entered %d cycles later",
+                twin.job_id, popped - offered, fetched.job_id,
+                "while it waited for a slot" if waited else "before it arrived", entered - popped,
+            )  # fmt: skip
+            await env.drain()
+        dut._log.info("(offset, pop after offer, entry after pop, waiting at the pop): %s", outcomes)
+        assert sum(waited for *_, waited in outcomes) >= 3, f"the pop met a waiting descriptor too rarely: {outcomes}"
+        assert env.model.count_range(pk.FAULT_DESC_DUP_ID) == (0, 0)
+        await env.check_registers()
+
+    await env.run(body(), 60000)
+
+
 @cocotb.test()
 async def halted_clear_meets_fetch_error(dut):
     # Clear HALTED at cycles around the failing descriptor read. A clear that comes
@@ -1524,8 +1635,8 @@ async def reset_mid_traffic(dut):
         env.slave.reset()
         env.model.reset()
         env.slave.written.clear()
-        monitor.issued.clear()
-        monitor.acknowledged.clear()
+        monitor.status_order.reset()
+        env.forget_status_blocks()
         stale_before = monitor.stale_responses
 
         # Release reset with an APB setup phase in the first cycle
@@ -1649,6 +1760,7 @@ CASES = {
     "ring_tail_during_fetch": None,
     "ring_malformed_descriptor": None,
     "submit_meets_ring": None,
+    "ring_duplicate_popped": None,
     "halted_clear_meets_fetch_error": None,
     "reset_mid_traffic": None,
     "throughput_lmmse": None,
