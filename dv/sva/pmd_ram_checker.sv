@@ -3,6 +3,7 @@
 module pmd_ram_checker #(
     parameter int unsigned DEPTH = 64,
     parameter int unsigned WIDTH = 64,
+    parameter bit ONE_PORT = 1'b0,
     localparam int unsigned ADDRESS_WIDTH = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input logic                     clk,
@@ -20,15 +21,49 @@ module pmd_ram_checker #(
   logic [WIDTH-1:0] expect_data;
   logic read_in_range;
   logic write_in_range;
+  logic read_meets_write;
+  bit known_collision;
+  int unsigned collisions;
 
   // Start with no word written
   initial begin
     written = '0;
     expect_valid = 1'b0;
+    collisions = 0;
   end
 
-  assign read_in_range  = 32'(read_address) < DEPTH;
+  // Let the instances named in +pmd_ram_known_collision (comma-separated parts of the
+  // path) count a read of the word being written instead of failing, so that a known
+  // case in one unit does not stop every simulation
+  initial begin
+    string path;
+    string names;
+    int unsigned start;
+    known_collision = 1'b0;
+    path = $sformatf("%m");
+    if ($value$plusargs("pmd_ram_known_collision=%s", names)) begin
+      start = 0;
+      for (int unsigned index = 0; index <= names.len(); index++) begin
+        if (index == names.len() || names[index] == ",") begin
+          if (index > start && contains(path, names.substr(start, index - 1))) begin
+            known_collision = 1'b1;
+          end
+          start = index + 1;
+        end
+      end
+    end
+  end
+
+  function automatic bit contains(string text, string part);
+    for (int unsigned index = 0; index + part.len() <= text.len(); index++) begin
+      if (text.substr(index, index + part.len() - 1) == part) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  assign read_in_range = 32'(read_address) < DEPTH;
   assign write_in_range = 32'(write_address) < DEPTH;
+  assign read_meets_write = !ONE_PORT && read_enable && write_enable && read_address == write_address;
 
   // Skip edges at time 0. Random initial values can give this copy of clk a
   // rising edge there that the RAM itself does not see.
@@ -37,11 +72,12 @@ module pmd_ram_checker #(
 
   default disable iff ($time == 0);
 
-  // Track the expected read word
+  // Track the expected read word. A write through a one-port wrapper also reads
+  // its word, and the macro leaves that read data open, so it is not judged.
   always @(posedge clk) begin
     if ($time != 0) begin
       if (read_enable && read_in_range) begin
-        expect_valid <= written[read_address];
+        expect_valid <= written[read_address] && !(ONE_PORT && write_enable);
         expect_data  <= shadow[read_address];
       end
       if (write_enable && write_in_range) begin
@@ -68,13 +104,35 @@ module pmd_ram_checker #(
   assert property (read_enable |-> read_in_range)
   else $error("read address %0d beyond depth %0d", read_address, DEPTH);
 
-  // Read data matches the shadow copy. A read that meets a write to the same
-  // address returns the old word, and read_data holds while no read is made.
+  // Read data matches the shadow copy and holds while no read is made
   a_read_data :
   assert property (expect_valid |-> read_data == expect_data)
   else $error("read data %h, expected %h", read_data, expect_data);
 
-  c_read_during_write :
-  cover property (read_enable && write_enable && read_address == write_address);
+  // No read of the word being written. The macros' Liberty views leave the read
+  // data of that cycle undefined, although the flops and the models return the
+  // old word.
+  a_read_meets_write :
+  assert property (!(read_meets_write && !known_collision))
+  else $error("read of word %0d in the cycle it is written", read_address);
+
+  // Count the known cases and report the first
+  always @(posedge clk) begin
+    if ($time != 0 && read_meets_write && known_collision) begin
+      if (collisions == 0) begin
+        $warning("read of word %0d in the cycle it is written, a known case", read_address);
+      end
+      collisions <= collisions + 1;
+    end
+  end
+
+  final begin
+    if (collisions != 0) begin
+      $display("%m: %0d reads of a word in the cycle it was written", collisions);
+    end
+  end
+
+  c_read_after_write :
+  cover property (read_enable && $past(write_enable) && read_address == $past(write_address));
 
 endmodule

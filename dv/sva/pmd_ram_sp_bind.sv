@@ -1,8 +1,9 @@
 // Single-port RAM checker bind
 
 bind pmd_ram_sp pmd_ram_checker #(
-    .DEPTH(DEPTH),
-    .WIDTH(WIDTH)
+    .DEPTH   (DEPTH),
+    .WIDTH   (WIDTH),
+    .ONE_PORT(1'b1)
 ) u_ram_checker (
     .clk          (clk),
     .write_enable (enable & write_enable),

@@ -727,6 +727,8 @@ SOURCES = [
     "rtl/pmd_kbest_level.sv",
     "rtl/pmd_kbest.sv",
     "rtl/pmd_list_llr.sv",
+    "dv/sva/pmd_ram_checker.sv",
+    "dv/sva/pmd_ram_1r1w_bind.sv",
     "dv/sva/pmd_kbest_checker.sv",
     "dv/sva/pmd_kbest_context_checker.sv",
     "dv/sva/pmd_kbest_expand_checker.sv",

@@ -366,6 +366,8 @@ def test_list_llr(build):
             "rtl/pmd_ram_1r1w.sv",
             "dv/macros/pmd_macros.f",
             "rtl/pmd_list_llr.sv",
+            "dv/sva/pmd_ram_checker.sv",
+            "dv/sva/pmd_ram_1r1w_bind.sv",
             "dv/sva/pmd_list_llr_checker.sv",
             "dv/sva/pmd_list_llr_bind.sv",
             "dv/tests/unit/pmd_list_llr_tb.sv",

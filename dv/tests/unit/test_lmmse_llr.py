@@ -349,6 +349,8 @@ def test_lmmse_llr(build):
             "rtl/pmd_ram_1r1w.sv",
             "dv/macros/pmd_macros.f",
             "rtl/pmd_lmmse_llr.sv",
+            "dv/sva/pmd_ram_checker.sv",
+            "dv/sva/pmd_ram_1r1w_bind.sv",
             "dv/sva/pmd_lmmse_llr_checker.sv",
             "dv/sva/pmd_lmmse_llr_bind.sv",
             "dv/tests/unit/pmd_lmmse_llr_tb.sv",

@@ -147,6 +147,7 @@ async def register_file_random_traffic(dut):
     model = {}
     expected = None
     checked = collisions = 0
+    last_write = None
     dut.write_enable.value = 0
     dut.read_enable.value = 0
     dut.write_address.value = 0
@@ -161,8 +162,12 @@ async def register_file_random_traffic(dut):
         read = rng.random() < 0.6
         write_address = _address(rng, depth, hot)
         read_address = _address(rng, depth, hot)
-        if write and read and rng.random() < 0.3:
-            read_address = write_address
+        if read and last_write is not None and rng.random() < 0.3:
+            read_address = last_write
+
+        # Keep a read off the word being written, which the macros leave undefined
+        if write and read and read_address == write_address:
+            write_address = (write_address + 1 + rng.randrange(depth - 1)) % depth
         data = rng.getrandbits(width)
         dut.write_enable.value = write
         dut.write_address.value = write_address
@@ -170,13 +175,13 @@ async def register_file_random_traffic(dut):
         dut.read_enable.value = read
         dut.read_address.value = read_address
 
-        # Read before write, so a read of the written address returns the old word
+        # Count reads of the word written in the cycle before
         if read:
             expected = model.get(read_address)
-            if write and read_address == write_address and read_address in model:
-                collisions += 1
+            collisions += read_address == last_write
         if write:
             model[write_address] = data
+        last_write = write_address if write else None
 
         # Compare the read port after the edge
         await RisingEdge(dut.clk)
@@ -189,7 +194,7 @@ async def register_file_random_traffic(dut):
         if cycle % 1000 == 999:
             dut._log.info("%d cycles, %d reads checked", cycle + 1, checked)
 
-    dut._log.info("%d reads checked, %d reads of a word being written", checked, collisions)
+    dut._log.info("%d reads checked, %d reads of the word written in the cycle before", checked, collisions)
     assert checked > CYCLES // 2
     assert collisions > 0
 
@@ -227,6 +232,28 @@ async def checker_flags_corrupt_read_data(dut):
 
 
 @cocotb.test()
+async def checker_flags_read_meets_write(dut):
+    dut.write_enable.value = 0
+    dut.read_enable.value = 0
+    dut.write_address.value = 0
+    dut.read_address.value = 0
+    dut.write_data.value = 0
+    Clock(dut.clk, 10, unit="ns").start(start_high=False)
+
+    # Write word 5, then read it while writing it again
+    await FallingEdge(dut.clk)
+    dut.write_enable.value = 1
+    dut.write_address.value = 5
+    dut.write_data.value = 0x3C
+    await FallingEdge(dut.clk)
+    dut.read_enable.value = 1
+    dut.read_address.value = 5
+    dut.write_data.value = 0x0F
+    for _ in range(4):
+        await RisingEdge(dut.clk)
+
+
+@cocotb.test()
 async def checker_flags_address_beyond_depth(dut):
     depth, _ = _shape(dut)
     await _single_port_write_then_read(dut, 3, 0x55)
@@ -259,6 +286,23 @@ def test_ram_checker_fires(testcase, message, capfd):
             extra_env={"RAM_DEPTH": str(depth)},
         )
     assert f"Assertion failed in pmd_ram_sp.u_ram_checker.{message}" in capfd.readouterr().out
+
+
+@pytest.mark.parametrize("depth,width", [REGISTER_FILE_SHAPES[0], REGISTER_FILE_SHAPES[-1]])
+def test_ram_1r1w_checker_fires(depth, width, capfd):
+    # A read of the word being written must stop the flop and the macro mapping
+    with pytest.raises(AssertionError, match="checker_flags_read_meets_write"):
+        pmd_sim.run(
+            toplevel="pmd_ram_1r1w",
+            sources=["rtl/pmd_ram_1r1w.sv", "rtl/pmd_ram_1r1w_tile.sv", "dv/sva/pmd_ram_1r1w_bind.sv"]
+            + RAM_SOURCES,
+            parameters={"DEPTH": depth, "WIDTH": width},
+            build_name=f"ram_1r1w_{depth}x{width}",
+            test_module="test_ram",
+            testcase="checker_flags_read_meets_write",
+            extra_env={"RAM_DEPTH": str(depth)},
+        )
+    assert "Assertion failed in pmd_ram_1r1w.u_ram_checker.a_read_meets_write" in capfd.readouterr().out
 
 
 def _mapping(depth, width):
