@@ -1791,3 +1791,16 @@ def test_top_cpe(testcase):
         build_name="top_cpe",
         testcase=testcase,
     )
+
+
+@pytest.mark.known_issue(reason="a QRD step's row store reads a word in the cycle it is written, once in every CPE run")
+def test_top_cpe_rams_not_read_while_written():
+    # register_map with no RAM instance excused from the read-meets-write assertion
+    pmd_sim.run(
+        toplevel="pmd_top_cpe_tb",
+        sources=sources(),
+        test_module="test_top_cpe",
+        build_name="top_cpe",
+        testcase="register_map",
+        known_ram_collisions=(),
+    )
