@@ -63,14 +63,14 @@ Architecture review
      - high
      - Rejected and aborted jobs keep their place as placeholders, a descriptor whose ID
        is held in a slot is rejected, and packets are matched to jobs by ID.
-     - ``test_top_hs[queued_job_aborted]``, ``[queued_job_rejected]``, ``[duplicate_job_id]``, ``[malformed_resync]``; ``test_ingest`` resync_cases
+     - ``test_top_hs[queued_job_aborted]``, ``[queued_job_rejected]``, ``[duplicate_job_id]``, ``[malformed_resync]``, ``[aborted_id_reused_packet_queued]`` (a late packet of an aborted job matched by its header to the job that reuses the ID, as Abort in the interface specification states); ``test_ingest`` resync_cases
    * - DR7
      - CPE completion raised before a late write error response on the last LLR burst,
        and a descriptor-fetch error with no job to complete.
      - high
      - Status after the group's write responses, completion after the last one, and a
        fetch error halts the ring with its own interrupt cause.
-     - ``test_top_cpe[completion_after_last_response]`` (no record or interrupt while the last status block's response is held, and a late error on the last LLR burst completes BUS_ERROR), ``[descriptor_read_error]``, ``[write_errors]``, ``[halted_clear_meets_fetch_error]``; the port monitor checks every status block against the responses of its group's LLR bursts issued by then
+     - ``test_top_cpe[completion_after_last_response]`` (no record or interrupt while the last status block's response is held, and a late error on the last LLR burst completes BUS_ERROR), ``[descriptor_read_error]``, ``[write_errors]``, ``[halted_clear_meets_fetch_error]``; the port monitor checks every status block against the responses of every LLR line of its group, with a probe in ``test_cpe_txn`` that feeds it a status block before the group's last LLR burst
    * - DR8
      - A soft reset in mid-packet drops a stream handshake and leaves bursts unfinished.
      - high
@@ -227,7 +227,10 @@ CPE DMA review
      - low
      - Ring descriptors are validated when they enter a slot, and the capture bound runs
        from that cycle.
-     - ``test_top_cpe[ring_malformed_descriptor]``, ``[submit_meets_ring]``
+     - ``test_top_cpe[ring_duplicate_popped]`` (the job with the descriptor's ID popped
+       before, in and after the cycle in which the fetched descriptor is offered, and the
+       descriptor then entered as a clean job), ``[ring_malformed_descriptor]``,
+       ``[submit_meets_ring]``
    * - CR9
      - HALTED is cleared between a failed descriptor beat and the read's last beat, and a
        new read could take the old read's remaining beats.

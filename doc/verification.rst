@@ -33,7 +33,9 @@ File                                   Checks
                                        including the outcomes an abort of a running job may have
 ``dv/tests/top/test_cpe_txn.py``       DMA rules of the CPE model (``cpe.py``): group geometry, memory
                                        decoding against the handset packets, ring fetch and wrap,
-                                       halts, bus errors on reads and writes, abort settling
+                                       halts, bus errors on reads and writes, abort settling, and the
+                                       CPE port monitor's status block order fed good and bad write
+                                       sequences
 ====================================== ==============================================================
 
 Unit tests
@@ -41,7 +43,19 @@ Unit tests
 
 Each hard unit has a testbench of its own in ``dv/tests/unit``, run for the handset and
 the CPE parameters. The ingest, packer and register file benches also run the handset
-parameters without the DMA, as ``pmd_top_hs`` builds these units.
+parameters without the DMA, as ``pmd_top_hs`` builds these units. These three benches
+hold their unit in reset from time zero until the test first drives ``rst_n`` low, so
+that the checkers never judge the random state before the first reset.
+
+Every bench that builds a RAM wrapper binds ``pmd_ram_checker``. It fails a simulation
+in which a ``pmd_ram_1r1w`` reads the word that it writes in the same cycle, because the
+macros leave that read undefined. Instances whose path contains a part listed in
+``KNOWN_RAM_COLLISIONS`` in ``dv/tests/pmd_sim.py`` count the case, report the first one
+as a warning and print the count at the end of the run instead. The list names the row
+stores of the QRD steps (see Known issues in the README), and
+``test_top_cpe_rams_not_read_while_written`` runs ``register_map`` without it as a known
+issue. A ``pmd_ram_sp`` has one port, so its reads never meet its writes, and the checker
+does not judge the read data of its write cycles.
 
 ======================= ====================================================================
 Test                    Stimulus and checks
@@ -83,10 +97,11 @@ Test                    Stimulus and checks
                         the first cycle after reset, sustained rate
 ``test_clock_gate``     Random enables changed in either clock phase, gated edges only on
                         clock edges, an enable raised or dropped while the clock is high
-``test_ram``            Random reads and writes of both wrappers against a dictionary, read
-                        during write, for flop shapes and macro shapes tiled in depth and
-                        width, with the tile grid checked against an independent choice of
-                        macro, and checker probes
+``test_ram``            Random reads and writes of both wrappers against a dictionary, reads
+                        of the word written in the cycle before, for flop shapes and macro
+                        shapes tiled in depth and width, with the tile grid checked against
+                        an independent choice of macro, and checker probes, one of them a
+                        read of the word being written
 ======================= ====================================================================
 
 Builds without the DMA
@@ -199,6 +214,10 @@ Case                                     Purpose
                                          a channel packet, inside an RE packet and between groups
 ``abort_context_wait``                   Abort while every context is held and a read group waits
                                          for one
+``aborted_id_reused_packet_queued``      A late packet of an aborted job held at both inputs while
+                                         no job is started, then a job that reuses the ID: its group
+                                         0 is MALFORMED, its group 1 is read from the late packets,
+                                         and its own packets are STRAY at the next job
 ``meet_completion_push_pop``             Completion pop, and a read of the empty FIFO, in the
                                          cycle of a push
 ``meet_table_write``                     Threshold and bit-label writes in the cycle a group
@@ -230,8 +249,10 @@ other line may have been written. A port monitor checks every cycle that request
 write beats stay offered until taken, that ``wvalid`` stays high inside a burst, that no
 burst is longer than 16 beats or crosses 4 KB, that at most 8 group read bursts, 8 write
 bursts and one descriptor read are in flight, that group reads fall inside the buffers
-of submitted jobs, that a status block is issued only after the write responses of the
-LLR bursts of its group issued by then, and that ``rready`` and ``bready`` are high out of reset.
+of submitted jobs, that a status block is issued only after the write responses of every
+LLR line of its group, that no LLR line of a group is issued after its status block, and
+that ``rready`` and ``bready`` are high out of reset. A group of an aborted job may close
+early, so its status block needs only the responses of the LLR lines issued by then.
 
 =================================== ===============================================================
 Case                                Purpose
@@ -300,6 +321,11 @@ Case                                Purpose
 ``ring_malformed_descriptor``       Misaligned and duplicate-ID descriptors in the ring
 ``submit_meets_ring``               An APB submit takes the slot that a ring fetch was started
                                     for, and the ring descriptor enters after a pop
+``ring_duplicate_popped``           A ring descriptor with the ID of the oldest held job waits for
+                                    a slot, and that job's record is popped 3 and 1 cycles before
+                                    the descriptor is offered, in the cycle it is offered and 1, 2
+                                    and 24 cycles after. It enters after the pop and runs as a
+                                    clean job (CR8)
 ``halted_clear_meets_fetch_error``  HALTED cleared at 15 cycles around a failing descriptor read,
                                     the outcome must change once, from halted to read again
 ``reset_mid_traffic``               Reset with read and write bursts outstanding, an APB access in
@@ -334,8 +360,10 @@ abort acts, and then, by case, that the next group's channel packet is begun and
 that the DMA has not issued every read of the held RE packet, or that all 32 contexts are
 held. Every packet of the job begun by then must be sent whole, and none may begin after
 it. A header that is offered and not taken at the abort is not reached. In every stall
-seen ingest had already taken the header and the first payload beat of the packet it
-stopped on.
+seen ingest had taken the header and the first payload beat of the packet it stopped on,
+or it stopped inside an RE payload with the third beat of an RE offered (beat 55 of 96
+on the default seed). Known issue 13 in the README explains why such stalls never leave
+a header waiting at the CPE top.
 
 The specification bounds fault capture from the block accepting the input beat. In the
 CPE the block accepts a beat at its R handshake, because ``m_axi_rready`` is always high,

@@ -271,7 +271,8 @@ The test suite passes with these items open. Each has its reason.
    stay in flops because each is 4,096 bits or fewer (see Storage in the
    microarchitecture document). The macro models in `dv/macros` return the old word when
    a read meets a write of the same word, a case that the macros' Liberty views do not
-   define.
+   define. The RAM checker fails a simulation in which a `pmd_ram_1r1w` reads the word
+   that it writes in the same cycle, apart from the case in known issue 17.
 4. Area is far above the review's estimate. The handset synthesizes to 306,739 um^2 and
    the CPE to 510,294 um^2, and 61 % of the handset's bits in flops are in the K-best
    levels (see the full-top results). Of the area that the microarchitecture document
@@ -304,7 +305,8 @@ The test suite passes with these items open. Each has its reason.
    carried in the tag. Only the engine-busy assertion in the sorter checker
    (`pmd_kbest_sorter_checker`) would see a mismatch.
 10. With random initial state the bound checkers can fire at time zero, before reset. The
-    top-level testbenches and the packer bench hold reset from time zero.
+    top-level testbenches and the packer, ingest and register file benches hold reset from
+    time zero. The other unit benches do not.
 11. An aborted group still passes through the QRD and R inversion before its context is
     released, about 540 cycles in the handset (QRD latency 462 cycles and R inversion
     75 to 78).
@@ -314,18 +316,22 @@ The test suite passes with these items open. Each has its reason.
     layers, 64-QAM and 2 RBs are the case the design review worked through.
 13. A header that the DMA offers and ingest has not taken at an abort, the state that the
     ingest flush exists for, is reached by `test_ingest` abort_flush at unit level only.
-    At the CPE top no header beat was offered untaken in any run made to reach it, because
-    whenever ingest stopped it had taken the header and the first payload beat of the
-    packet it stopped on. The `abort_flush_*` cases abort while read data is held, and the
-    `abort_held_*` cases abort while the block itself holds ingest: inside an RE packet with
-    the next channel packet begun and not matched, inside an RE packet whose later reads
-    were never issued, and with every context held.
-14. The CPE port monitor compares each status block with the write responses of the
-    LLR bursts of its group that were issued by then, so a status block written before
-    its group's last LLR burst is issued would pass it. Only
-    `test_top_cpe[completion_after_last_response]` checks that order directly. No test
-    has a ring descriptor whose duplicate job ID leaves the queue between the descriptor's
-    fetch and its entry into a slot, the case of design review finding CR8.
+    The interface specification does not rule it out at the CPE top, because it does not
+    say where ingest may hold a stream, but no CPE top run has reached it. In every stall
+    seen there, ingest held a packet either after its header and first payload beat or
+    inside an RE payload with the third beat of an RE offered (beat 55 of 96 in
+    `abort_held_re_buffer_full` and `abort_held_unissued_reads`). This fits an ingest that
+    stops only between REs. With 8 antennas an RE is 4 beats and every payload a multiple
+    of 4 beats, so the two beats in ingest's input buffer at such a stop are never the
+    last of a packet, and the beat offered behind them is never a header. The
+    `abort_flush_*` cases abort while read data is held, and the `abort_held_*` cases
+    abort while the block itself holds ingest.
+14. The CPE port monitor requires the write responses of every LLR line of a group before
+    its status block, and it fails an LLR line issued after its group's status block. It
+    takes the lines from the model, so it judges only groups that the model predicts, and
+    for a group of an aborted job, which may close early, it requires only the lines issued
+    by then. The order on the ports is also checked by
+    `test_top_cpe[completion_after_last_response]`.
 15. The DMA's AXI rules (valid held until ready, burst limits, the 4 KB rule) are checked
     in simulation by `pmd_axi_checker` and the CPE port monitor, and not proved. The DMA
     proofs start in reset and stay out of it, so a reset in mid-traffic is covered by
@@ -342,3 +348,10 @@ The test suite passes with these items open. Each has its reason.
     bits and the drain arithmetic before it reaches the read enables of the buffer's
     macros. Each can be cut with a registered ready or enable at a cost of about one
     cycle per group or per RE read, which the intervals allow, but none has been changed.
+17. The row store of QRD step 6 in the CPE build
+    (`pmd_top_cpe_tb.u_top.u_core.u_qrd.g_step[6].u_step.u_rows`) reads word 13 in the
+    cycle in which it writes it, once in every CPE top run, in cycle 500 whatever the
+    case's traffic. The macros leave that read undefined. No handset top run shows such a
+    read. The RAM checker counts the case in the QRD row stores (`KNOWN_RAM_COLLISIONS` in
+    `dv/tests/pmd_sim.py`) instead of failing, and `test_top_cpe_rams_not_read_while_written`
+    runs `register_map` without that exception and fails on it.
