@@ -114,66 +114,77 @@ module pmd_ingest_tb #(
 
   import pmd_pkg::*;
 
+  // Hold the unit in reset from time zero until the test has driven rst_n low for a
+  // clock edge, because the checkers would otherwise judge the random state before it.
+  logic powered = 1'b0;
+  logic unit_rst_n;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) powered <= 1'b1;
+  end
+
+  assign unit_rst_n = rst_n && powered;
+
   pmd_axis_if ch (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(unit_rst_n)
   );
   pmd_axis_if re (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(unit_rst_n)
   );
   pmd_job_if job (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(unit_rst_n)
   );
   pmd_flush_if flush (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(unit_rst_n)
   );
   pmd_qrd_in_if #(
       .NR    (NR),
       .NT_MAX(NT_MAX)
   ) qrd (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(unit_rst_n)
   );
   pmd_grp_info_if #(
       .NT_MAX(NT_MAX)
   ) info (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(unit_rst_n)
   );
   pmd_grp_param_if #(
       .NR    (NR),
       .NT_MAX(NT_MAX)
   ) param (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(unit_rst_n)
   );
   pmd_abort_if abort_bus (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(unit_rst_n)
   );
   pmd_release_if release_bus (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(unit_rst_n)
   );
   pmd_fault_if ingest_fault (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(unit_rst_n)
   );
   pmd_rebuf_if #(
       .NR(NR)
   ) rebuf (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(unit_rst_n)
   );
   pmd_re_if #(
       .NR (NR),
       .Y_W(Y_W)
   ) re_out (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(unit_rst_n)
   );
 
   pmd_ingest #(
@@ -184,7 +195,7 @@ module pmd_ingest_tb #(
       .MIN_RBS(MIN_RBS)
   ) u_ingest (
       .clk        (clk),
-      .rst_n      (rst_n),
+      .rst_n      (unit_rst_n),
       .ch         (ch.sink),
       .re         (re.sink),
       .job        (job.ingest),
@@ -203,7 +214,7 @@ module pmd_ingest_tb #(
       .RE_INTERVAL(RE_INTERVAL)
   ) u_re_issue (
       .clk        (clk),
-      .rst_n      (rst_n),
+      .rst_n      (unit_rst_n),
       .rebuf      (rebuf.issue),
       .info       (info.sink),
       .param      (param.sink),

@@ -67,28 +67,39 @@ module pmd_regs_tb
     input  logic [                SLOTS-1:0] status_pending
 );
 
+  // Hold the unit in reset from time zero until the test has driven rst_n low for a
+  // clock edge, because the checkers would otherwise judge the random state before it.
+  logic powered = 1'b0;
+  logic unit_rst_n;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) powered <= 1'b1;
+  end
+
+  assign unit_rst_n = rst_n && powered;
+
   localparam int unsigned NR = CPE ? NR_CPE : NR_HS;
   localparam int unsigned NT_MAX = CPE ? NT_MAX_CPE : NT_MAX_HS;
 
   pmd_ctrl_if u_ctrl (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(unit_rst_n)
   );
   pmd_table_if u_tables (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(unit_rst_n)
   );
   pmd_ring_if u_ring (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(unit_rst_n)
   );
   pmd_status_if u_status (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(unit_rst_n)
   );
   pmd_fault_if u_fault[4] (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(unit_rst_n)
   );
 
   // Queue side of the control interface
@@ -162,7 +173,7 @@ module pmd_regs_tb
       .DMA   (DMA)
   ) u_regs (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          (unit_rst_n),
       .psel           (psel),
       .penable        (penable),
       .pwrite         (pwrite),
