@@ -11,7 +11,8 @@ if { [env_var_equals PMD_STAGE_PARASITICS routed] } {
   }
   read_spef $spef
 
-  # Count signal nets with two or more pins and no routing
+  # Count signal nets with two or more pins, and those with no routing
+  set routable 0
   set unrouted 0
   foreach net [[ord::get_db_block] getNets] {
     if { [$net getSigType] in {POWER GROUND} } {
@@ -20,10 +21,12 @@ if { [env_var_equals PMD_STAGE_PARASITICS routed] } {
     if { [llength [$net getITerms]] + [llength [$net getBTerms]] < 2 } {
       continue
     }
+    incr routable
     if { [$net getWire] == "NULL" } {
       incr unrouted
     }
   }
+  puts "pmd_timing: routable nets $routable"
   puts "pmd_timing: unrouted nets $unrouted"
 }
 
@@ -56,3 +59,17 @@ report_slack "paths from flops and inputs other than rst_n" -from $data_starts
 
 report_checks -path_delay max -format full_clock_expanded -digits 1
 report_checks -path_delay min -format full_clock_expanded -digits 1
+
+# Clock gate enables, checked by the setup and hold arcs of the ICG cells
+set gate_enables {}
+foreach cell [get_cells -hierarchical *] {
+  if { [string match ICG* [get_property $cell ref_name]] } {
+    lappend gate_enables [get_pins [get_full_name $cell]/ENA]
+  }
+}
+puts "pmd_timing: clock gates [llength $gate_enables]"
+if { [llength $gate_enables] > 0 } {
+  report_slack "clock gate enables" -to $gate_enables
+  report_checks -path_delay max -to $gate_enables -format full_clock_expanded -digits 1
+  report_checks -path_delay min -to $gate_enables -format full_clock_expanded -digits 1
+}
