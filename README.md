@@ -145,6 +145,9 @@ Layout through the stock flow, with the same configuration and constraints:
 | `pmd_regs` and `pmd_job_queue` (handset) | 11.8k | 0, no unrouted net | +151 / +578 ps | +37 / +39 ps | `make pnr SYNTH_TOP=pmd_job_queue_tb CORE_UTILIZATION=30` |
 | `pmd_ram_1r1w`, 256 x 128 on four fakeregfile 128x64 | 1.4k and 4 macros | 0, no unrouted net | +1,071 / +1,314 ps | +8.5 / +28 ps | `make pnr SYNTH_TOP=pmd_ram_1r1w SYNTH_PARAMS="DEPTH 256 WIDTH 128" SYNTH_NAME=pmd_ram_1r1w_macro` |
 | `pmd_re_issue` (handset), RE buffer on eight fakeregfile 128x64 | 6.9k and 8 macros | 0, no unrouted net | +996 / +1,364 ps | +54.5 / +8.6 ps | `make pnr SYNTH_TOP=pmd_re_issue_syn CORE_UTILIZATION=20` |
+| K-best clock gate, `pmd_kbest_gate` and `pmd_clock_gate` | 60 | 0, no unrouted net | +1,385.6 / +1,526.3 ps | +16.9 / +22.8 ps | `make pnr SYNTH_TOP=pmd_clock_gate_syn SYNTH_FILES="rtl/pmd_kbest_gate.sv rtl/pmd_clock_gate.sv syn/pmd_clock_gate_syn.sv"` |
+| QRD tree level (handset), first level of a column step | 14,727 | in detailed routing, not finished | not reached | not reached | `make pnr SYNTH_TOP=pmd_qrd_level_syn CORE_UTILIZATION=30 SYNTH_FILES="rtl/pmd_pkg.sv rtl/pmd_cordic.sv rtl/pmd_qrd_level.sv syn/pmd_qrd_level_syn.sv"` |
+| QRD row store (CPE), 32 x 579 on 13 fakeregfile 32x46 | 1,199 and 13 macros | not reached, stopped in clock-tree synthesis | not reached | -184.2 ps before hold repair, -131.7 ps where the repair stopped | `make pnr SYNTH_TOP=pmd_qrd_rows_syn CORE_UTILIZATION=15 SYNTH_FILES="rtl/pmd_pkg.sv rtl/pmd_ram_1r1w_tile.sv rtl/pmd_ram_1r1w.sv syn/pmd_qrd_rows_syn.sv"` |
 
 Each run names the unit's sources and its test wrapper in `SYNTH_FILES`, as the unit's
 test lists them. `pmd_dma` has interface ports, so it is synthesized through a flat-port
@@ -170,6 +173,58 @@ Verilator `-Wall` needs the waiver file `syn/pmd_re_issue_syn.vlt` on its comman
 `make lint` checks the shipped builds only, not the wrappers in `syn/`. At 20 %
 utilization the layout took about an hour, 45 minutes of it in detailed routing, and the
 router peaked at 4.6 GB.
+
+The units below `pmd_re_issue` in the table are laid out through layout wrappers in
+`syn/`. A wrapper puts a flop on every input and output of its unit, as the neighbouring
+unit drives and takes that port in the design, so the port delays of the constraints
+reach the unit only through flops. Each wrapper keeps the shipped parameters of the
+handset, except the QRD row store, which has the CPE's size. The wrappers that have not
+been run yet are listed with the files they need.
+
+| Wrapper | Unit | Files in `SYNTH_FILES`, after `rtl/pmd_pkg.sv` |
+| --- | --- | --- |
+| `syn/pmd_clock_gate_syn.sv` | K-best clock gate and its enable | `rtl/pmd_kbest_gate.sv rtl/pmd_clock_gate.sv` (no package) |
+| `syn/pmd_qrd_level_syn.sv` | First tree level of a QRD column step, two pairs on one CORDIC lane | `rtl/pmd_cordic.sv rtl/pmd_qrd_level.sv` |
+| `syn/pmd_qrd_rows_syn.sv` | Row store of a QRD column step | `rtl/pmd_ram_1r1w_tile.sv rtl/pmd_ram_1r1w.sv` |
+| `syn/pmd_rinv_scale_syn.sv` | LMMSE bias and LLR scale of the R inversion | `rtl/pmd_rinv_scale.sv` |
+| `syn/pmd_kbest_expand_syn.sv` | Child expansion of the first K-best level | `rtl/pmd_kbest_expand.sv` |
+| `syn/pmd_kbest_sorter_syn.sv` | One sorter engine of the first K-best level, the level with the longest paths | `rtl/pmd_kbest_sorter.sv` |
+
+The wrapper itself comes last in `SYNTH_FILES`. To lint a wrapper, give Verilator the
+same files with the package's waivers, and for the row store the macro models and the
+include folder `rtl`:
+
+```
+verilator --lint-only -Wall -Irtl --top-module pmd_qrd_rows_syn rtl/lint_waivers.vlt \
+  rtl/pmd_pkg.sv rtl/pmd_ram_1r1w_tile.sv rtl/pmd_ram_1r1w.sv syn/pmd_qrd_rows_syn.sv \
+  -f dv/macros/pmd_macros.f
+```
+
+Every wrapper in the table passes this check with no waiver of its own.
+`syn/pnr_summary.py` reads the reports of one run and prints its row of the layout table,
+with the routed and unrouted nets, the placed cell count and the macros, and it stops with
+an error on any missing report or unparsed line:
+
+```
+python3 syn/pnr_summary.py build/syn/pmd_clock_gate_syn
+```
+
+`make pnr` also reports the setup and hold slack at the enable of every ICG cell. The
+K-best clock gate's enable check has +1,989.1 / +2,184.9 ps setup and +217.2 / +99.9 ps
+hold slack at the slow / fast corner. Two of its seven terms are launched on the gated
+clock, whose tree in the wrapper is two buffers deep. In the K-best the gated tree is far
+deeper, so these terms arrive later and the check must be timed again in a K-best layout.
+
+| Unit | Laid out | Through |
+| --- | --- | --- |
+| `pmd_select` | whole | `dv/tests/unit/pmd_select_tb.sv` |
+| `pmd_regs` and `pmd_job_queue` | whole, together | `dv/tests/unit/pmd_job_queue_tb.sv` |
+| `pmd_re_issue` | whole | `syn/pmd_re_issue_syn.sv` |
+| `pmd_kbest_gate` and `pmd_clock_gate` | whole, together | `syn/pmd_clock_gate_syn.sv` |
+| `pmd_qrd` | by sub-module: one tree level in detailed routing, the row store stopped in clock-tree synthesis | `syn/pmd_qrd_level_syn.sv`, `syn/pmd_qrd_rows_syn.sv` |
+| `pmd_rinv` | by sub-module, wrapper of the scale ready, not run | `syn/pmd_rinv_scale_syn.sv` |
+| `pmd_kbest` | by sub-module, wrappers of the expander and one sorter engine ready, not run | `syn/pmd_kbest_expand_syn.sv`, `syn/pmd_kbest_sorter_syn.sv` |
+| `pmd_ingest`, `pmd_mve`, `pmd_lmmse_llr`, `pmd_list_llr`, `pmd_pack`, `pmd_dma` | not laid out | |
 
 ### Full tops
 
@@ -253,19 +308,31 @@ The test suite passes with these items open. Each has its reason.
    has +412.9 ps. The CPE run needs `CORNERS=WC`, because its timing step with both
    corners ran out of memory under an 11 GB limit on virtual memory, so its hold at the
    fast corner has not been timed. Neither top has been placed (known issues 2 and 16).
-2. Layout: only `pmd_select`, the register file with the job queue, one RAM wrapper on
-   four macros and `pmd_re_issue` with the eight macros of its RE buffer have been laid
-   out. The RE issue is the only unit with macros and logic together that has been
+2. Layout: `pmd_select`, the register file with the job queue, one RAM wrapper on four
+   macros, `pmd_re_issue` with the eight macros of its RE buffer and the K-best clock gate
+   have been laid out (see the layout table). One QRD tree level passed clock-tree
+   synthesis, with its hold repaired, and global routing, but its detailed routing has not
+   finished. The RE issue is the only unit with macros and logic together that has been
    routed. `make pnr` of `pmd_lmmse_llr_tb` reached detailed routing and was killed when
-   the machine ran out of memory while other builds ran. The other units with macros
-   (`pmd_qrd`, `pmd_kbest`, `pmd_mve`, `pmd_pack` and `pmd_lmmse_llr`) have not been laid
-   out, and the gate-level simulation of a routed netlist has not been run. A layout of
-   one QRD row store alone (`make pnr SYNTH_TOP=pmd_ram_1r1w SYNTH_PARAMS="DEPTH 32 WIDTH
-   579" SYNTH_NAME=pmd_ram_1r1w_rows CORE_UTILIZATION=15`, 13 fakeregfile 32x46) stopped
-   in clock-tree synthesis. Its write data come straight from the input ports, which
-   miss hold at the macro pins by up to 293 ps after the clock tree, and the hold repair
-   reached the flow's buffer limit. At 40 % utilization the macro placer found no room
-   for the 13 macros.
+   the machine ran out of memory while other builds ran. `pmd_qrd`, `pmd_kbest`,
+   `pmd_mve`, `pmd_pack`, `pmd_lmmse_llr`, `pmd_rinv`, `pmd_ingest` and `pmd_list_llr`
+   have not been laid out whole, and the gate-level simulation of a routed netlist has not
+   been run. The QRD row store stopped in clock-tree synthesis in both of its attempts,
+   first with its write data straight from the input ports (`make pnr
+   SYNTH_TOP=pmd_ram_1r1w SYNTH_PARAMS="DEPTH 32 WIDTH 579" SYNTH_NAME=pmd_ram_1r1w_rows
+   CORE_UTILIZATION=15`, hold missed at the macro pins by up to 293 ps, and at 40 %
+   utilization the macro placer found no room for the 13 macros), then through
+   `syn/pmd_qrd_rows_syn.sv` with every port on a flop. The flops move the miss to
+   themselves and do not remove it. The constraints time an input port against the ideal
+   clock at 118 ps minimum delay, while the flop behind it sees the propagated clock tree.
+   At 15 % utilization the register tree is balanced to the macro clock pins, and a timing
+   report after the clock-tree step, before hold repair, gives 135 to 296 ps insertion
+   delay at the slow corner, so 591 input flops miss hold by up to 182.2 ps (slow) and
+   97.4 ps (fast). The repair stopped at the flow's buffer limit after 976 buffers at
+   -131.7 ps. The miss comes from the port model, not from the row store's own paths, so
+   any unit that is laid out alone with several hundred input bits behind a deep clock
+   tree will meet it. The wrappers of the R inversion's scale and of the K-best expander
+   and sorter engine lint clean and have not been laid out.
 3. Arrays above 4,096 bits are on the ASAP7 fakeram and fakeregfile macros, but the
    packer's group fields, the RE issue's context copy and the narrower K-best row stores
    stay in flops because each is 4,096 bits or fewer (see Storage in the
