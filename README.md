@@ -146,7 +146,7 @@ Layout through the stock flow, with the same configuration and constraints:
 | `pmd_ram_1r1w`, 256 x 128 on four fakeregfile 128x64 | 1.4k and 4 macros | 0, no unrouted net | +1,071 / +1,314 ps | +8.5 / +28 ps | `make pnr SYNTH_TOP=pmd_ram_1r1w SYNTH_PARAMS="DEPTH 256 WIDTH 128" SYNTH_NAME=pmd_ram_1r1w_macro` |
 | `pmd_re_issue` (handset), RE buffer on eight fakeregfile 128x64 | 6.9k and 8 macros | 0, no unrouted net | +996 / +1,364 ps | +54.5 / +8.6 ps | `make pnr SYNTH_TOP=pmd_re_issue_syn CORE_UTILIZATION=20` |
 | K-best clock gate, `pmd_kbest_gate` and `pmd_clock_gate` | 60 | 0, no unrouted net | +1,385.6 / +1,526.3 ps | +16.9 / +22.8 ps | `make pnr SYNTH_TOP=pmd_clock_gate_syn SYNTH_FILES="rtl/pmd_kbest_gate.sv rtl/pmd_clock_gate.sv syn/pmd_clock_gate_syn.sv"` |
-| QRD tree level (handset), first level of a column step | 14,727 | in detailed routing, not finished | not reached | not reached | `make pnr SYNTH_TOP=pmd_qrd_level_syn CORE_UTILIZATION=30 SYNTH_FILES="rtl/pmd_pkg.sv rtl/pmd_cordic.sv rtl/pmd_qrd_level.sv syn/pmd_qrd_level_syn.sv"` |
+| QRD tree level (handset), first level of a column step | 14,727 | 0, no unrouted net | +813.0 / +1,480.8 ps | +43.8 / +25.6 ps | `make pnr SYNTH_TOP=pmd_qrd_level_syn CORE_UTILIZATION=30 SYNTH_FILES="rtl/pmd_pkg.sv rtl/pmd_cordic.sv rtl/pmd_qrd_level.sv syn/pmd_qrd_level_syn.sv"` |
 | QRD row store (CPE), 32 x 579 on 13 fakeregfile 32x46 | 1,199 and 13 macros | not reached, stopped in clock-tree synthesis | not reached | -184.2 ps before hold repair, -131.7 ps where the repair stopped | `make pnr SYNTH_TOP=pmd_qrd_rows_syn CORE_UTILIZATION=15 SYNTH_FILES="rtl/pmd_pkg.sv rtl/pmd_ram_1r1w_tile.sv rtl/pmd_ram_1r1w.sv syn/pmd_qrd_rows_syn.sv"` |
 
 Each run names the unit's sources and its test wrapper in `SYNTH_FILES`, as the unit's
@@ -221,7 +221,7 @@ deeper, so these terms arrive later and the check must be timed again in a K-bes
 | `pmd_regs` and `pmd_job_queue` | whole, together | `dv/tests/unit/pmd_job_queue_tb.sv` |
 | `pmd_re_issue` | whole | `syn/pmd_re_issue_syn.sv` |
 | `pmd_kbest_gate` and `pmd_clock_gate` | whole, together | `syn/pmd_clock_gate_syn.sv` |
-| `pmd_qrd` | by sub-module: one tree level in detailed routing, the row store stopped in clock-tree synthesis | `syn/pmd_qrd_level_syn.sv`, `syn/pmd_qrd_rows_syn.sv` |
+| `pmd_qrd` | by sub-module: one tree level routed, the row store stopped in clock-tree synthesis | `syn/pmd_qrd_level_syn.sv`, `syn/pmd_qrd_rows_syn.sv` |
 | `pmd_rinv` | by sub-module, wrapper of the scale ready, not run | `syn/pmd_rinv_scale_syn.sv` |
 | `pmd_kbest` | by sub-module, wrappers of the expander and one sorter engine ready, not run | `syn/pmd_kbest_expand_syn.sv`, `syn/pmd_kbest_sorter_syn.sv` |
 | `pmd_ingest`, `pmd_mve`, `pmd_lmmse_llr`, `pmd_list_llr`, `pmd_pack`, `pmd_dma` | not laid out | |
@@ -309,30 +309,30 @@ The test suite passes with these items open. Each has its reason.
    corners ran out of memory under an 11 GB limit on virtual memory, so its hold at the
    fast corner has not been timed. Neither top has been placed (known issues 2 and 16).
 2. Layout: `pmd_select`, the register file with the job queue, one RAM wrapper on four
-   macros, `pmd_re_issue` with the eight macros of its RE buffer and the K-best clock gate
-   have been laid out (see the layout table). One QRD tree level passed clock-tree
-   synthesis, with its hold repaired, and global routing, but its detailed routing has not
-   finished. The RE issue is the only unit with macros and logic together that has been
-   routed. `make pnr` of `pmd_lmmse_llr_tb` reached detailed routing and was killed when
-   the machine ran out of memory while other builds ran. `pmd_qrd`, `pmd_kbest`,
-   `pmd_mve`, `pmd_pack`, `pmd_lmmse_llr`, `pmd_rinv`, `pmd_ingest` and `pmd_list_llr`
-   have not been laid out whole, and the gate-level simulation of a routed netlist has not
-   been run. The QRD row store stopped in clock-tree synthesis in both of its attempts,
-   first with its write data straight from the input ports (`make pnr
-   SYNTH_TOP=pmd_ram_1r1w SYNTH_PARAMS="DEPTH 32 WIDTH 579" SYNTH_NAME=pmd_ram_1r1w_rows
-   CORE_UTILIZATION=15`, hold missed at the macro pins by up to 293 ps, and at 40 %
-   utilization the macro placer found no room for the 13 macros), then through
-   `syn/pmd_qrd_rows_syn.sv` with every port on a flop. The flops move the miss to
-   themselves and do not remove it. The constraints time an input port against the ideal
-   clock at 118 ps minimum delay, while the flop behind it sees the propagated clock tree.
-   At 15 % utilization the register tree is balanced to the macro clock pins, and a timing
-   report after the clock-tree step, before hold repair, gives 135 to 296 ps insertion
-   delay at the slow corner, so 591 input flops miss hold by up to 182.2 ps (slow) and
-   97.4 ps (fast). The repair stopped at the flow's buffer limit after 976 buffers at
-   -131.7 ps. The miss comes from the port model, not from the row store's own paths, so
-   any unit that is laid out alone with several hundred input bits behind a deep clock
-   tree will meet it. The wrappers of the R inversion's scale and of the K-best expander
-   and sorter engine lint clean and have not been laid out.
+   macros, `pmd_re_issue` with the eight macros of its RE buffer, the K-best clock gate
+   and one QRD tree level have been laid out (see the layout table). The tree level's
+   detailed routing took about 85 minutes and peaked at 5.2 GB while other builds ran. The
+   RE issue is the only unit with macros and logic together that has been routed. `make
+   pnr` of `pmd_lmmse_llr_tb` reached detailed routing and was killed when the machine ran
+   out of memory while other builds ran. `pmd_qrd`, `pmd_kbest`, `pmd_mve`, `pmd_pack`,
+   `pmd_lmmse_llr`, `pmd_rinv`, `pmd_ingest` and `pmd_list_llr` have not been laid out
+   whole, and the gate-level simulation of a routed netlist has not been run. The QRD row
+   store stopped in clock-tree synthesis in both of its attempts, first with its write
+   data straight from the input ports (`make pnr SYNTH_TOP=pmd_ram_1r1w
+   SYNTH_PARAMS="DEPTH 32 WIDTH 579" SYNTH_NAME=pmd_ram_1r1w_rows CORE_UTILIZATION=15`,
+   hold missed at the macro pins by up to 293 ps, and at 40 % utilization the macro placer
+   found no room for the 13 macros), then through `syn/pmd_qrd_rows_syn.sv` with every
+   port on a flop. The flops move the miss to themselves and do not remove it. The
+   constraints time an input port against the ideal clock at 118 ps minimum delay, while
+   the flop behind it sees the propagated clock tree. At 15 % utilization the register
+   tree is balanced to the macro clock pins, and a timing report after the clock-tree
+   step, before hold repair, gives 135 to 296 ps insertion delay at the slow corner, so
+   591 input flops miss hold by up to 182.2 ps (slow) and 97.4 ps (fast). The repair
+   stopped at the flow's buffer limit after 976 buffers at -131.7 ps. The miss comes from
+   the port model, not from the row store's own paths, so any unit that is laid out alone
+   with several hundred input bits behind a deep clock tree will meet it. The wrappers of
+   the R inversion's scale and of the K-best expander and sorter engine lint clean and
+   have not been laid out.
 3. Arrays above 4,096 bits are on the ASAP7 fakeram and fakeregfile macros, but the
    packer's group fields, the RE issue's context copy and the narrower K-best row stores
    stay in flops because each is 4,096 bits or fewer (see Storage in the
