@@ -342,8 +342,7 @@ through several pipeline stages before it reaches a store, can pass there and fa
 placement. The table lists every such net found by reading the RTL of every unit in
 ``rtl/`` for the nets that enable a store or a register bank. Fanouts are estimated from
 the widths of what each net enables, in the handset build, with the CPE in parentheses
-where it differs. Nets marked as a registered ready or valid per unit are being cut on a
-separate branch, and their rows are completed when it is merged.
+where it differs.
 
 .. list-table::
    :header-rows: 1
@@ -358,23 +357,30 @@ separate branch, and their rows are completed when it is merged.
        ``out.ready`` of ``pmd_qrd``
      - R inversion, selector, QRD
      - About 30,000 register bits in the two units
-     - Decoded from the R inversion's filter state through three pipeline stages, then
-       combinationally through the selector
-     - Registered ready/valid per unit, completed at merge
+     - Was decoded from the R inversion's filter state through three pipeline stages,
+       then passed combinationally through the selector
+     - Fixed. Every stage from the QRD output register to the R inversion's filter takes
+       a group only when it is empty, so each ready is the full flag of its own stage
+       (``!prep_full`` at the R inversion, ``!metric_valid`` at the selector). A group
+       moves at most every other cycle per stage, and the R inversion's interval grows
+       by one cycle (32 and 155 cycles against groups every 40 and 144).
    * - ``param.valid`` (``pmd_grp_param_if``)
      - R inversion
      - Over 12,000: the MVE staging registers 576 (2,304), the K-best row stores 9,120
        in flops and 4 macros, the list LLR label store 2,560, the LMMSE group store, the
        RE issue and packer copies
-     - Decode of the R inversion's filter state
-     - Registered ready/valid per unit, completed at merge
+     - Was a decode of the R inversion's filter state
+     - Fixed. ``param.valid`` is a flop that only the K-best clock gate and the
+       checkers read, and each storing unit writes with its own flop of ``param.store``,
+       loaded from the same decode in the same cycle, so no cycle is added. The
+       payload holds in the cycle of valid and the one after it.
    * - ``info.valid`` (``pmd_grp_info_if``)
      - Normalizer
-     - About 4,050: packer group fields 3,264, RE issue copy 576, LMMSE LLR copy 192,
-       K-best register 21
+     - About 3,900: packer group fields 3,264, RE issue copy 576, K-best register 21
      - Flop, with a five-bit context decode in front of every store entry
-     - Registered ready/valid per unit, completed at merge. The K-best domain already
-       takes its own registered copy (``kbest_info``).
+     - Kept. The flop drives the context decoders, one per store entry, and no decoded
+       enable reaches more than the 102 bits of one packer entry. The K-best domain takes
+       its own registered copy (``kbest_info``).
    * - ``kbest_enable``
      - K-best clock gate
      - One clock gate, which clocks about 150,000 flop bits and the K-best macros of the

@@ -422,19 +422,14 @@ The test suite passes with these items open. Each has its reason.
     the handset build. The last `make formal` took 38 minutes while other builds loaded
     the machine, far above the 12 minutes aimed at for CI, and the job queue proof took
     about half of it (see Proofs in the verification document for each task's time).
-16. Some paths meet timing before placement only because their wide nets are not yet
-    buffered, and no full top has been placed. The Timing section of the
-    microarchitecture document lists the ready, valid and enable nets found by reading
-    the RTL, with their fanouts. The R inversion's filter state decides its input ready
-    through three pipeline stages, and the selector passes that ready on to the enables
-    of about 30,000 register bits in the two units. The R inversion's parameter valid is
-    a decode of the same state and enables the context stores of six units, and the
-    information broadcast from the normalizer, a flop, reaches about 4,000 bits of context
-    copies. The RE issue decides each issue from its context copies and the abort bits in
-    the cycle in which it reads the RE buffer's macros, which the unit alone routes with
-    +54.5 ps of setup slack. The K-best clock-gate enable and the packer's reorder-buffer
-    read enables now come from flops, and the full tops have not been synthesized again
-    since.
+16. The wide ready, valid and enable nets that the Timing section of the
+    microarchitecture document lists are now driven from flops: the R inversion's and the
+    selector's input readies, a store enable per unit for the parameter broadcast, the
+    K-best clock-gate enable and the packer's reorder-buffer read enables. Neither full top
+    has been synthesized again since these changes, so their timing is not measured, and
+    no full top has been placed. The RE issue still decides each issue in the cycle in
+    which it reads the RE buffer's macros, which the unit alone routes with +54.5 ps of
+    setup slack.
 17. The row store of QRD step 6 in the CPE build
     (`pmd_top_cpe_tb.u_top.u_core.u_qrd.g_step[6].u_step.u_rows`) reads word 13 in the
     cycle in which it writes it, once in every CPE top run, in cycle 500 whatever the
