@@ -1766,6 +1766,29 @@ async def kbest_mixed_backpressure(dut):
     await env.run(body(), 20000)
 
 
+# Short case for the netlist
+
+
+@cocotb.test()
+async def lmmse_then_kbest16(dut):
+    """One LMMSE job and one K=16 K-best job of two groups each. It uses the ports
+    only, so that make gate can run it on the synthesized netlist."""
+    env = await start(dut)
+
+    async def body():
+        lmmse = descriptor(env, modulation=2, det_mode=FORCE_LMMSE, group_count=2)
+        kbest = descriptor(env, modulation=1, det_mode=FORCE_KBEST, k=16, group_count=2)
+        await env.start_job(lmmse)
+        await env.start_job(kbest)
+        kinds = "".join("K" if frame["group"].kbest else "L" for frame in env.model.frames)
+        assert kinds == "LLKK", f"model detectors {kinds}, expected LLKK"
+        await env.drain()
+        await env.check_registers()
+        dut._log.info("%d frames bit-exact, detectors %s", len(env.received), kinds)
+
+    await env.run(body(), 20000)
+
+
 # Test list and pytest entry
 
 CASES = {
@@ -1813,6 +1836,7 @@ CASES = {
     "kbest_forced": None,
     "kbest_k_sequence": None,
     "kbest_mixed_backpressure": None,
+    "lmmse_then_kbest16": None,
 }
 
 
