@@ -68,7 +68,7 @@ FLOW_MAKE = $(MAKE) --no-print-directory -C $(FLOW_HOME) \
 	WORK_HOME=$(abspath $(BUILD_DIR)/syn/$(SYNTH_NAME))
 FLOW_REPORTS = $(BUILD_DIR)/syn/$(SYNTH_NAME)/reports/asap7/$(SYNTH_TOP)/base
 
-.PHONY: all lint elab test coverage formal mutants accuracy synth unit-bits pnr format format-check
+.PHONY: all lint elab test coverage formal mutants accuracy synth unit-bits pnr gate gate-x format format-check
 
 all: lint elab test
 
@@ -352,3 +352,39 @@ pnr:
 	  exit 1
 	fi
 	echo "pnr: PASS"
+
+# Gate-level runs of a netlist from make synth, outside CI. make gate runs
+# the netlist under its cocotb tests in Verilator, and make gate-x starts it
+# from X in Icarus and checks its control outputs after reset.
+GATE_TOP ?= pmd_top_hs
+GATE_NETLIST ?= $(firstword $(wildcard $(addprefix $(BUILD_DIR)/syn/$(GATE_TOP)/results/asap7/$(GATE_TOP)/base/,1_synth.v 1_2_yosys.v)))
+GATE_RESET_CYCLES ?= 1
+GATE_CELLS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+
+define check_netlist
+if [[ ! -f "$(GATE_NETLIST)" ]]; then
+  echo "$@: FAIL, no netlist of $(GATE_TOP); run make synth SYNTH_TOP=$(GATE_TOP) or set GATE_NETLIST"
+  exit 1
+fi
+echo "$@: $(GATE_TOP) from $(GATE_NETLIST)"
+endef
+
+gate:
+	@$(shell_helpers)
+	$(check_netlist)
+	run env PMD_GATE_NETLIST=$(abspath $(GATE_NETLIST)) $(PYTHON) -m pytest -p no:cacheprovider \
+	  dv/tests/gate/gate_tests.py -k "test_$(GATE_TOP)"
+
+gate-x:
+	@$(shell_helpers)
+	$(check_netlist)
+	bench=dv/tests/gate/$(GATE_TOP)_x_tb.sv
+	[[ -f "$$bench" ]] || { echo "gate-x: FAIL, no testbench $$bench"; exit 1; }
+	[[ -n "$(wildcard $(GATE_CELLS)/asap7sc7p5t_*.v)" ]] || { echo "gate-x: FAIL, no ASAP7 cell models under FLOW_HOME"; exit 1; }
+	work=$(BUILD_DIR)/gate_x/$(GATE_TOP)
+	mkdir -p "$$work"
+	run iverilog -g2012 -o "$$work/sim.vvp" -s $(GATE_TOP)_x_tb rtl/pmd_pkg.sv $(GATE_NETLIST) \
+	  $(wildcard $(GATE_CELLS)/asap7sc7p5t_*.v) -f $(MACRO_LIST) "$$bench"
+	run vvp -n "$$work/sim.vvp" +reset_cycles=$(GATE_RESET_CYCLES) | tee "$$work/run.log"
+	grep -q "^reset_x: PASS" "$$work/run.log" || { echo "gate-x: FAIL"; exit 1; }
+	echo "gate-x: PASS"

@@ -26,6 +26,11 @@ for _directory in (Path(__file__).resolve().parent, REPO_ROOT / "dv" / "model"):
 BUILD_JOBS = 2
 cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = BUILD_JOBS
 
+# Gate-level builds: the ASAP7 cell models, which ship with the flow, and the
+# testbench's own signals made public in place of every net of the netlist
+GATE_CELL_MODELS = "$FLOW_HOME/platforms/asap7/verilog/stdcell"
+GATE_CONTROL = REPO_ROOT / "dv" / "tests" / "gate" / "pmd_gate.vlt"
+
 # Warnings switched off in simulation builds, mapped to their reasons. Lint
 # runs -Wall on its own, so only warnings that are on by default count here.
 SIMULATION_WAIVERS = {}
@@ -87,6 +92,28 @@ def _expand_sources(entries):
     return unique, list(dict.fromkeys(includes)), defines
 
 
+class GateVerilator(cocotb_tools.runner.Verilator):
+    """The cocotb Verilator runner without --public-flat-rw, which would keep every net
+    of a netlist and make the build far larger."""
+
+    def _build_command(self):
+        commands = super()._build_command()
+        commands[0] = [arg for arg in commands[0] if arg != "--public-flat-rw"]
+        return commands
+
+
+def gate_sources(netlist):
+    """The netlist, the ASAP7 cell models and the project's macro models."""
+    netlist = Path(netlist).resolve()
+    if not netlist.is_file():
+        raise FileNotFoundError(f"no netlist at {netlist}; run make synth first or set GATE_NETLIST")
+    cells = _resolve(GATE_CELL_MODELS, REPO_ROOT)
+    models = sorted(cells.glob("asap7sc7p5t_*.v"))
+    if not models:
+        raise FileNotFoundError(f"no ASAP7 cell models in {cells}; FLOW_HOME must point to the flow")
+    return [GATE_CONTROL, netlist, *models, "dv/macros/pmd_macros.f"]
+
+
 def default_seed(build_name):
     """Return the fixed seed of a build, or PMD_SEED when it is set."""
     if os.environ.get("PMD_SEED"):
@@ -123,10 +150,14 @@ def run(
     seed=None,
     waves=False,
     extra_env=None,
+    gate=False,
+    build_args=(),
 ):
     """Build toplevel with Verilator and run the cocotb tests of test_module.
 
     sources holds .sv files and .f file lists, relative to the repository root.
+    build_args are added to the usual Verilator options. gate marks a netlist
+    build, in which only the testbench signals are public.
     The build goes to build/sim/<build_name>. Raises when a cocotb test fails,
     when the simulator stops early, or when no test ran.
     """
@@ -144,6 +175,7 @@ def run(
     if LINT_WAIVERS.is_file():
         source_files.insert(0, LINT_WAIVERS)
 
+    extra_args = list(build_args)
     build_args = [
         "-j",
         str(BUILD_JOBS),
@@ -154,6 +186,7 @@ def run(
         "unique",
     ]
     build_args += [f"-Wno-{code}" for code in SIMULATION_WAIVERS]
+    build_args += extra_args
     if coverage:
         build_args += ["--coverage-line", "--coverage-user"]
 
@@ -175,7 +208,7 @@ def run(
     run_plusargs += list(plusargs)
 
     print(f"pmd_sim: building {toplevel} in {build_dir}", flush=True)
-    runner = get_runner("verilator")
+    runner = GateVerilator() if gate else get_runner("verilator")
     runner.build(
         sources=source_files,
         includes=include_dirs,

@@ -1,5 +1,6 @@
 """DMA read side tests: descriptor ring fetch, group reads, read arbiter and fault merge."""
 
+import os
 import random
 from collections import deque
 from dataclasses import dataclass
@@ -47,6 +48,9 @@ SOURCES = [
     "dv/sva/pmd_dma_fault_merge_bind.sv",
     "dv/tests/unit/pmd_dma_read_tb.sv",
 ]
+
+# A gate-level run has no RTL hierarchy to probe
+GATE_LEVEL = os.environ.get("PMD_GATE") == "1"
 
 # Figures of the interface specification (CPE DMA)
 NR = 8
@@ -374,8 +378,9 @@ class Bench:
         if int(dut.fault_valid.value):
             self.faults.append((int(dut.fault_code.value), int(dut.fault_job_id.value),
                                 int(dut.fault_group_index.value), self.cycle))
-        self.read_side_valid.append(int(dut.u_read_side.ring_fault.valid.value) or
-                                    int(dut.u_read_side.read_fault.valid.value))
+        if not GATE_LEVEL:
+            self.read_side_valid.append(int(dut.u_read_side.ring_fault.valid.value) or
+                                        int(dut.u_read_side.read_fault.valid.value))
         self.flush_busy[self.cycle] = int(dut.flush_busy.value)
         self.ring_busy[self.cycle] = int(dut.ring_busy.value)
         dut.ring_head_clear.value = int(self.head_clear)
