@@ -1003,6 +1003,15 @@ async def abort_mid_job(dut):
     await _abort_case(bench, job, after, waiting, "data_in_flight")
 
 
+def _bursts_in_flight(bench):
+    """Data bursts in flight, from the read engine, or from the port on a netlist."""
+    if not GATE_LEVEL:
+        return int(bench.dut.u_read_side.u_read.inflight_count.value)
+    requested = sum(request["id"] == ID_DATA for request in bench.slave.requests)
+    ended = sum(rid == ID_DATA and last for _, rid, last in bench.r_beats)
+    return requested - ended
+
+
 @cocotb.test()
 async def reset_mid_traffic(dut):
     """Reset with bursts in flight; late responses are ignored and the first cycle after reset works."""
@@ -1017,7 +1026,7 @@ async def reset_mid_traffic(dut):
     bench.job_pulse = job
     await bench.step()
     await bench.run_until(lambda: len(bench.sinks[CHANNEL].packets) >= 1 and
-                          int(dut.u_read_side.u_read.inflight_count.value) >= 3, 5000, "traffic")
+                          _bursts_in_flight(bench) >= 3, 5000, "traffic")
     stale = [r for r in bench.slave.requests if r["id"] == ID_DATA][-1]
 
     # Reset for three cycles; the memory abandons its bursts and the registers clear
