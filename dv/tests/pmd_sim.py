@@ -30,6 +30,7 @@ cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = BUILD_JOBS
 # testbench's own signals made public in place of every net of the netlist
 GATE_CELL_MODELS = "$FLOW_HOME/platforms/asap7/verilog/stdcell"
 GATE_CONTROL = REPO_ROOT / "dv" / "tests" / "gate" / "pmd_gate.vlt"
+GATE_SEQUENTIAL_CELLS = REPO_ROOT / "dv" / "tests" / "gate" / "pmd_gate_cells.sv"
 
 # Warnings switched off in simulation builds, mapped to their reasons. Lint
 # runs -Wall on its own, so only warnings that are on by default count here.
@@ -103,7 +104,8 @@ class GateVerilator(cocotb_tools.runner.Verilator):
 
 
 def gate_sources(netlist):
-    """The netlist, the ASAP7 cell models and the project's macro models."""
+    """The netlist, the ASAP7 combinational cell models, the sequential cells of
+    dv/tests/gate and the project's macro models."""
     netlist = Path(netlist).resolve()
     if not netlist.is_file():
         raise FileNotFoundError(f"no netlist at {netlist}; run make synth first or set GATE_NETLIST")
@@ -111,6 +113,9 @@ def gate_sources(netlist):
     models = sorted(cells.glob("asap7sc7p5t_*.v"))
     if not models:
         raise FileNotFoundError(f"no ASAP7 cell models in {cells}; FLOW_HOME must point to the flow")
+
+    # Take the flops, latches and clock gate from the project's file instead of the SEQ library
+    models = [model for model in models if "_SEQ_" not in model.name] + [GATE_SEQUENTIAL_CELLS]
     return [GATE_CONTROL, netlist, *models, "dv/macros/pmd_macros.f"]
 
 
