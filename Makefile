@@ -372,7 +372,7 @@ endef
 gate:
 	@$(shell_helpers)
 	$(check_netlist)
-	run env PMD_GATE_NETLIST=$(abspath $(GATE_NETLIST)) $(PYTHON) -m pytest -p no:cacheprovider \
+	run env PMD_GATE_NETLIST=$(abspath $(GATE_NETLIST)) $(PYTHON) -m pytest -p no:cacheprovider -s \
 	  dv/tests/gate/gate_tests.py -k "test_$(GATE_TOP)"
 
 gate-x:

@@ -620,3 +620,76 @@ One cover statement, the QRD holding a group in every one of its 16 slots, is no
 reached from the ports of either top. In top-level runs made to reach it, which held the LLR output or fed groups at the
 QRD's rate and are not kept in the suite, its output was never held, so it held at most 11
 groups in the CPE and 12 in the handset, its latency over its interval.
+
+Gate-level runs
+---------------
+
+``make gate`` and ``make gate-x`` run a netlist written by ``make synth`` and are not part
+of CI. Both take the netlist of ``GATE_TOP`` (``pmd_top_hs`` unless you name another) from
+its synthesis folder, or the file that ``GATE_NETLIST`` names, and fail when there is none.
+The netlist is simulated with the ASAP7 cell models of the flow
+(``$FLOW_HOME/platforms/asap7/verilog/stdcell``) and the macro models of ``dv/macros``,
+without delays.
+
+Verilator takes the combinational cells from the flow and the flops, latches and clock
+gate from ``dv/tests/gate/pmd_gate_cells.sv``. With the flow's sequential models, which
+are table primitives, the DMA write engine netlist stopped after its first LLR burst in all
+ten ``test_dma_write`` cases, for every seed tried, while Icarus ran the same netlist and
+testbench like the RTL. Those builds also took 27 minutes and wrote 68 MB of C++, against
+5 minutes and 12 MB with the project's models. Icarus keeps the flow's sequential models,
+which start X.
+
+``make gate`` builds the netlist in Verilator and runs it under cocotb tests whose expected
+values come from the model, as at RTL (``dv/tests/gate/gate_tests.py``):
+
+==================== ========================================================================
+``GATE_TOP``         Test
+==================== ========================================================================
+``pmd_top_hs``       ``test_top_hs`` ``lmmse_then_kbest16``: one LMMSE job (64-QAM) and one
+                     K-best job (16-QAM, K=16), two 12-RE groups each, every LLR and status
+                     beat, the completion records and the registers compared with the model
+``pmd_dma_syn``      ``test_dma_read`` and ``test_dma_write`` through the DMA wrapper
+                     ``syn/pmd_dma_syn.sv``, with the other side of the DMA held idle by
+                     ``dv/tests/gate/pmd_dma_read_gate_tb.sv`` and ``pmd_dma_write_gate_tb.sv``
+==================== ========================================================================
+
+A netlist contains no bound checkers, and its hierarchy has other names, so the gate-level
+runs keep only what the tests see at the ports. The handset case reads ports only. Of the
+DMA read cases, ``ring_fetch``, ``fault_merge``, ``sustained_rate`` and ``abort_mid_job``
+read signals inside the read side (and ``fault_merge`` drives a write fault input that the
+whole DMA does not have), so they are not run on the netlist, and ``reset_mid_traffic``
+counts the bursts in flight at the port instead of in the read engine. The write
+testbench keeps its AXI checker on the netlist's ports. The runner leaves out cocotb's
+``--public-flat-rw``, which would keep every net of the netlist, and makes only the
+testbench public (``dv/tests/gate/pmd_gate.vlt``).
+
+``make gate-x`` compiles the netlist in Icarus with a testbench of its own
+(``dv/tests/gate/<GATE_TOP>_x_tb.sv``), so every flop, latch and macro output is X at time
+zero. The macro models need no change for this, because their arrays and outputs have no
+initial value and start X in a four-state simulator. ``rst_n`` is held low for
+``GATE_RESET_CYCLES`` rising edges (1 unless you set it) and then released, and every
+control output is checked for a 0 or 1 in the middle of every cycle from the first cycle
+after reset. The interface specification (Reset) gives no minimum length of reset, so the
+run holds it for one edge, the least that a synchronous reset can have. Any unknown value
+is printed with its signal and cycle, and fails the run.
+
+==================== ====================================================================
+``GATE_TOP``         Control outputs checked, and traffic after reset
+==================== ====================================================================
+``pmd_top_hs``       ``pready``, ``pslverr``, ``ch_tready``, ``re_tready``, ``llr_tvalid``,
+                     ``irq``, and the read data of STATUS. 200 idle cycles, then a read of
+                     STATUS and a write of IRQ_ENABLE, then 8 cycles.
+``pmd_dma_syn``      Every AXI valid and ready, ``ring_halt``, ``ring_busy``,
+                     ``ring_submit_valid``, ``flush_busy``, ``ch_tvalid``, ``re_tvalid``,
+                     ``llr_tready``, ``retired_valid``, ``fault_valid``. 200 idle cycles.
+``pmd_re_issue_syn`` ``re_valid``, ``abort_issue_end_valid``, ``rebuf_read_pointer``. 200
+                     idle cycles.
+==================== ====================================================================
+
+What the gate-level runs do not cover: timing (the runs have no delays and no SDF), the
+netlist after placement and routing, the bound checkers and cover points, the cases
+listed above that read internal signals, traffic other than the cases named, and an X
+reaching a control output later than 8 cycles after the last access. The reset-from-X
+runs check the control outputs only, and an X held in a data path is not reported until
+it reaches one. The CPE top has not been synthesized for these runs, so its DMA is run
+through its wrapper instead. Results and measured limits are in the README.

@@ -84,6 +84,8 @@ ASAP7 (`$FLOW_HOME`) are needed for synthesis and layout only.
 | `make synth SYNTH_TOP=...` | OpenROAD flow synthesis at 425 MHz on ASAP7, with a per-unit area report |
 | `make unit-bits SYNTH_TOP=...` | Bits in flops, adders, multipliers and macros per unit of a top |
 | `make pnr SYNTH_TOP=...` | OpenROAD flow through routing |
+| `make gate GATE_TOP=...` | A netlist of `make synth` under its cocotb tests in Verilator, outside CI |
+| `make gate-x GATE_TOP=...` | A netlist of `make synth` started from X in Icarus, control outputs after reset, outside CI |
 
 The test command is `make test`. `bash .ci/run` installs the Python packages and runs
 `make lint`, `make elab`, `make coverage` (which runs `make test`), `make mutants` and
@@ -239,6 +241,39 @@ share is of all bits in flops.
 
 `doc/design.rst` (Area by unit) explains the largest items and lists the area that no
 throughput figure needs.
+
+### Gate-level runs
+
+`make gate` and `make gate-x` run a netlist of `make synth` outside CI, in Verilator under
+the cocotb tests and in Icarus from X (see Gate-level runs in the verification document for
+what each checks). Every row is one run, on the shared 8-core machine while other builds
+ran. Memory is the peak resident size of the largest process.
+
+| Netlist | Run | Result | Time, peak memory | Command |
+| --- | --- | --- | --- | --- |
+| `pmd_dma` through `syn/pmd_dma_syn.sv` (52,839 cells with 4 macros) | `test_dma_read`, the 7 of 11 cases that need no internal signal, and `test_dma_write`, all 10 cases | 17 passed | 5.0 min for both builds and runs, 0.96 GB (Verilator 2.3 min and 0.93 GB a build) | `make gate GATE_TOP=pmd_dma_syn` |
+| the same | from X, 1 reset cycle, 200 idle cycles | every control output known | 1 min 34 s, 0.53 GB | `make gate-x GATE_TOP=pmd_dma_syn` |
+| `pmd_re_issue` through `syn/pmd_re_issue_syn.sv` (6,895 cells with 8 macros) | from X, 1 reset cycle, 200 idle cycles | every control output known | 9 s, 0.09 GB | `make gate-x GATE_TOP=pmd_re_issue_syn` |
+| `pmd_top_hs` with `ABC_AREA=1` | `test_top_hs[lmmse_then_kbest16]` | GATE_HS_RESULT | GATE_HS_TIME | `make gate` |
+| the same | from X, 1 reset cycle, 200 idle cycles, an APB read and write | GATE_HSX_RESULT | GATE_HSX_TIME | `make gate-x` |
+
+Each DMA run names the netlist of `make synth SYNTH_TOP=pmd_dma_syn` with these files,
+the DMA files of `rtl/pmd_cpe.f` with the package, the interfaces and the RAM wrapper:
+
+```
+make synth SYNTH_TOP=pmd_dma_syn SYNTH_FILES="rtl/pmd_pkg.sv $(ls rtl/pmd_*_if.sv) \
+  rtl/pmd_ram_1r1w_tile.sv rtl/pmd_ram_1r1w.sv rtl/pmd_dma_ring.sv rtl/pmd_dma_stream.sv \
+  rtl/pmd_dma_read.sv rtl/pmd_dma_arbiter.sv rtl/pmd_dma_write_fifo.sv \
+  rtl/pmd_dma_write_pack.sv rtl/pmd_dma_write_burst.sv rtl/pmd_dma_write_track.sv \
+  rtl/pmd_dma_write.sv rtl/pmd_dma_fault_merge.sv rtl/pmd_dma_read_side.sv rtl/pmd_dma.sv \
+  rtl/pmd_axi_write_port.sv rtl/pmd_axi_read_port.sv syn/pmd_dma_syn.sv"
+```
+
+The CPE top was not synthesized for these runs, because its synthesis takes about 2 h 43
+min and 12 GB (full-top table above), so its DMA is run through the wrapper. With the
+flow's table-primitive flop models, the Verilator build of the DMA netlist took 27 minutes,
+needed 1.35 GB and wrote 68 MB of C++, and the write engine stopped after its first burst
+(verification document, Gate-level runs). GATE_HS_LIMIT
 
 ## Known issues
 
