@@ -254,8 +254,8 @@ ran. Memory is the peak resident size of the largest process.
 | `pmd_dma` through `syn/pmd_dma_syn.sv` (52,839 cells with 4 macros) | `test_dma_read`, the 7 of 11 cases that need no internal signal, and `test_dma_write`, all 10 cases | 17 passed | 5.0 min for both builds and runs, 0.96 GB (Verilator 2.3 min and 0.93 GB a build) | `make gate GATE_TOP=pmd_dma_syn` |
 | the same | from X, 1 reset cycle, 200 idle cycles | every control output known | 1 min 34 s, 0.53 GB | `make gate-x GATE_TOP=pmd_dma_syn` |
 | `pmd_re_issue` through `syn/pmd_re_issue_syn.sv` (6,895 cells with 8 macros) | from X, 1 reset cycle, 200 idle cycles | every control output known | 9 s, 0.09 GB | `make gate-x GATE_TOP=pmd_re_issue_syn` |
-| `pmd_top_hs` with `ABC_AREA=1` | `test_top_hs[lmmse_then_kbest16]` | GATE_HS_RESULT | GATE_HS_TIME | `make gate` |
-| the same | from X, 1 reset cycle, 200 idle cycles, an APB read and write | GATE_HSX_RESULT | GATE_HSX_TIME | `make gate-x` |
+| `pmd_top_hs` with `ABC_AREA=1` (2.4 million cells) | `test_top_hs[lmmse_then_kbest16]` | not run (known issue 17) | | `make gate` |
+| the same | from X, 1 reset cycle, 200 idle cycles, an APB read and write | not run (known issue 17) | | `make gate-x` |
 
 Each DMA run names the netlist of `make synth SYNTH_TOP=pmd_dma_syn` with these files,
 the DMA files of `rtl/pmd_cpe.f` with the package, the interfaces and the RAM wrapper:
@@ -273,7 +273,10 @@ The CPE top was not synthesized for these runs, because its synthesis takes abou
 min and 12 GB (full-top table above), so its DMA is run through the wrapper. With the
 flow's table-primitive flop models, the Verilator build of the DMA netlist took 27 minutes,
 needed 1.35 GB and wrote 68 MB of C++, and the write engine stopped after its first burst
-(verification document, Gate-level runs). GATE_HS_LIMIT
+(verification document, Gate-level runs). The handset netlist has 46 times the DMA's
+cells. At the DMA's rates, its Verilator build would need about 40 GB and its Icarus
+compile about 23 GB, so neither is expected to fit in 20 GB. These are extrapolations, not
+measurements.
 
 ## Known issues
 
@@ -377,3 +380,7 @@ The test suite passes with these items open. Each has its reason.
     bits and the drain arithmetic before it reaches the read enables of the buffer's
     macros. Each can be cut with a registered ready or enable at a cost of about one
     cycle per group or per RE read, which the intervals allow, but none has been changed.
+17. The synthesized handset netlist has not yet been run by `make gate` or `make gate-x`,
+    so the release checks of a top-level test on the netlist and of a reset from X are
+    unmet. The gate-level runs have passed on the DMA and RE issue netlists only, through
+    their wrappers (Gate-level runs above). The CPE top has not been synthesized for them.
