@@ -255,7 +255,7 @@ ran. Memory is the peak resident size of the largest process.
 | the same | from X, 1 reset cycle, 200 idle cycles | every control output known | 1 min 34 s, 0.53 GB | `make gate-x GATE_TOP=pmd_dma_syn` |
 | `pmd_re_issue` through `syn/pmd_re_issue_syn.sv` (6,895 cells with 8 macros) | from X, 1 reset cycle, 200 idle cycles | every control output known | 9 s, 0.09 GB | `make gate-x GATE_TOP=pmd_re_issue_syn` |
 | `pmd_top_hs` with `ABC_AREA=1` (2.4 million cells) | `test_top_hs[lmmse_then_kbest16]` | not run (known issue 17) | | `make gate` |
-| the same | from X, 1 reset cycle, 200 idle cycles, an APB read and write | not run (known issue 17) | | `make gate-x` |
+| the same | from X, 1 reset cycle, 200 idle cycles, an APB read and write | not loaded: Icarus ran out of memory at an 8 GB limit (known issue 17) | 1 min 54 s to the limit, 8.0 GB | `make gate-x` under `prlimit --as` of 8 GB |
 
 Each DMA run names the netlist of `make synth SYNTH_TOP=pmd_dma_syn` with these files,
 the DMA files of `rtl/pmd_cpe.f` with the package, the interfaces and the RAM wrapper:
@@ -275,8 +275,9 @@ flow's table-primitive flop models, the Verilator build of the DMA netlist took 
 needed 1.35 GB and wrote 68 MB of C++, and the write engine stopped after its first burst
 (verification document, Gate-level runs). The handset netlist has 46 times the DMA's
 cells. At the DMA's rates, its Verilator build would need about 40 GB and its Icarus
-compile about 23 GB, so neither is expected to fit in 20 GB. These are extrapolations, not
-measurements.
+compile about 23 GB, so neither is expected to fit in 20 GB. These are extrapolations. The
+one measurement on the handset netlist is the Icarus compile stopping at a limit of 8 GB,
+which was the memory that the shared machine had free.
 
 ## Known issues
 
@@ -380,7 +381,8 @@ The test suite passes with these items open. Each has its reason.
     bits and the drain arithmetic before it reaches the read enables of the buffer's
     macros. Each can be cut with a registered ready or enable at a cost of about one
     cycle per group or per RE read, which the intervals allow, but none has been changed.
-17. The synthesized handset netlist has not yet been run by `make gate` or `make gate-x`,
-    so the release checks of a top-level test on the netlist and of a reset from X are
-    unmet. The gate-level runs have passed on the DMA and RE issue netlists only, through
+17. The synthesized handset netlist has not passed `make gate` or `make gate-x`, so the
+    release checks of a top-level test on the netlist and of a reset from X are unmet.
+    Icarus ran out of memory at a limit of 8 GB while it compiled the netlist, and the
+    Verilator build has not been run on it. The gate-level runs have passed on the DMA and RE issue netlists only, through
     their wrappers (Gate-level runs above). The CPE top has not been synthesized for them.
