@@ -255,7 +255,7 @@ ran. Memory is the peak resident size of the largest process.
 | the same | from X, 1 reset cycle, 200 idle cycles | every control output known | 1 min 34 s, 0.53 GB | `make gate-x GATE_TOP=pmd_dma_syn` |
 | `pmd_re_issue` through `syn/pmd_re_issue_syn.sv` (6,895 cells with 8 macros) | from X, 1 reset cycle, 200 idle cycles | every control output known | 9 s, 0.09 GB | `make gate-x GATE_TOP=pmd_re_issue_syn` |
 | `pmd_top_hs` with `ABC_AREA=1` (2.4 million cells) | `test_top_hs[lmmse_then_kbest16]` | not run (known issue 17) | | `make gate` |
-| the same | from X, 1 reset cycle, 200 idle cycles, an APB read and write | not loaded: Icarus ran out of memory at an 8 GB limit (known issue 17) | 1 min 54 s to the limit, 8.0 GB | `make gate-x` under `prlimit --as` of 8 GB |
+| the same | from X, 1 reset cycle, 200 idle cycles, an APB read and write | not loaded (known issue 17): the Icarus compile ran out of memory at an 8 GB limit, and a second compile was stopped at 13.3 GB, still compiling, when the machine had no memory left | 1 min 54 s to 8.0 GB, 2 min 51 s to 13.3 GB | `make gate-x` under `prlimit --as` of 8 GB and 13 GB |
 
 Each DMA run names the netlist of `make synth SYNTH_TOP=pmd_dma_syn` with these files,
 the DMA files of `rtl/pmd_cpe.f` with the package, the interfaces and the RAM wrapper:
@@ -275,9 +275,9 @@ flow's table-primitive flop models, the Verilator build of the DMA netlist took 
 needed 1.35 GB and wrote 68 MB of C++, and the write engine stopped after its first burst
 (verification document, Gate-level runs). The handset netlist has 46 times the DMA's
 cells. At the DMA's rates, its Verilator build would need about 40 GB and its Icarus
-compile about 23 GB, so neither is expected to fit in 20 GB. These are extrapolations. The
-one measurement on the handset netlist is the Icarus compile stopping at a limit of 8 GB,
-which was the memory that the shared machine had free.
+compile about 23 GB, so neither is expected to fit in 20 GB. These are extrapolations. On the
+handset netlist itself, the Icarus compile grew to 13.3 GB in under 3 minutes before it
+was stopped, because the shared machine had no memory left.
 
 ## Known issues
 
@@ -383,6 +383,6 @@ The test suite passes with these items open. Each has its reason.
     cycle per group or per RE read, which the intervals allow, but none has been changed.
 17. The synthesized handset netlist has not passed `make gate` or `make gate-x`, so the
     release checks of a top-level test on the netlist and of a reset from X are unmet.
-    Icarus ran out of memory at a limit of 8 GB while it compiled the netlist, and the
+    The Icarus compile of the netlist needed more than 13.3 GB and was stopped, and the
     Verilator build has not been run on it. The gate-level runs have passed on the DMA and RE issue netlists only, through
     their wrappers (Gate-level runs above). The CPE top has not been synthesized for them.
