@@ -1,5 +1,6 @@
 """DMA read side tests: descriptor ring fetch, group reads, read arbiter and fault merge."""
 
+import os
 import random
 from collections import deque
 from dataclasses import dataclass
@@ -49,6 +50,9 @@ SOURCES = [
     "dv/sva/pmd_dma_fault_merge_bind.sv",
     "dv/tests/unit/pmd_dma_read_tb.sv",
 ]
+
+# A gate-level run has no RTL hierarchy to probe
+GATE_LEVEL = os.environ.get("PMD_GATE") == "1"
 
 # Figures of the interface specification (CPE DMA)
 NR = 8
@@ -376,8 +380,9 @@ class Bench:
         if int(dut.fault_valid.value):
             self.faults.append((int(dut.fault_code.value), int(dut.fault_job_id.value),
                                 int(dut.fault_group_index.value), self.cycle))
-        self.read_side_valid.append(int(dut.u_read_side.ring_fault.valid.value) or
-                                    int(dut.u_read_side.read_fault.valid.value))
+        if not GATE_LEVEL:
+            self.read_side_valid.append(int(dut.u_read_side.ring_fault.valid.value) or
+                                        int(dut.u_read_side.read_fault.valid.value))
         self.flush_busy[self.cycle] = int(dut.flush_busy.value)
         self.ring_busy[self.cycle] = int(dut.ring_busy.value)
         dut.ring_head_clear.value = int(self.head_clear)
@@ -1000,6 +1005,15 @@ async def abort_mid_job(dut):
     await _abort_case(bench, job, after, waiting, "data_in_flight")
 
 
+def _bursts_in_flight(bench):
+    """Data bursts in flight, from the read engine, or from the port on a netlist."""
+    if not GATE_LEVEL:
+        return int(bench.dut.u_read_side.u_read.inflight_count.value)
+    requested = sum(request["id"] == ID_DATA for request in bench.slave.requests)
+    ended = sum(rid == ID_DATA and last for _, rid, last in bench.r_beats)
+    return requested - ended
+
+
 @cocotb.test()
 async def reset_mid_traffic(dut):
     """Reset with bursts in flight; late responses are ignored and the first cycle after reset works."""
@@ -1014,7 +1028,7 @@ async def reset_mid_traffic(dut):
     bench.job_pulse = job
     await bench.step()
     await bench.run_until(lambda: len(bench.sinks[CHANNEL].packets) >= 1 and
-                          int(dut.u_read_side.u_read.inflight_count.value) >= 3, 5000, "traffic")
+                          _bursts_in_flight(bench) >= 3, 5000, "traffic")
     stale = [r for r in bench.slave.requests if r["id"] == ID_DATA][-1]
 
     # Reset for three cycles; the memory abandons its bursts and the registers clear
