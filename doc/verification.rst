@@ -432,6 +432,17 @@ Proof                  Unit and sizes             Depth Properties
                                                         malformed group. The contexts from the next
                                                         to be freed up to the group being drained
                                                         are held
+``pmd_pack_order.sby`` ``pmd_pack_drain``,        4     Every reorder-buffer read is the next RE of
+                       handset, 32 contexts,            the group at the drain, in RE order, at the
+                       64-entry reorder buffer,         seq that the issue gave it. A group closes
+                       groups of 1 to 48 REs            after exactly its RE count of reads, none
+                                                        for a malformed group and exactly the REs
+                                                        issued to it when it is cut by an abort.
+                                                        Unless cut, every RE was appended and the
+                                                        group's bytes fill exactly its data beats.
+                                                        Every data beat of a group leaves before
+                                                        its status beat, and none is lost unless
+                                                        the status is ABORTED
 ``pmd_dma_write.sby``  ``pmd_dma_write``, four    3     Every group opened retires exactly once, in
                        entries, 64-word buffer          group order, never before its status block's
                                                         write response and within one cycle once
@@ -521,7 +532,22 @@ malformed group, a group of an aborted job and a faulted group take and free the
 contexts as any other group does, and the cover tasks reach the context of a malformed
 group and the release of an ABORTED group. Both proofs run at the full 32 contexts,
 because the properties concern one window of contexts in order, which needs no
-reduction. The packer's RE order is not proved.
+reduction.
+
+The packer's RE order is proved on ``pmd_pack_drain`` alone (``pmd_pack_order.sby``).
+The harness models the packer's group table and the RE issue with at least the behaviour
+of the real units: contexts are allocated in order while free, the issue hands out seqs
+in order, skips a malformed group, cuts an aborted group in any later cycle and reports
+its count, an entry may be written in any cycle after its issue, and an abort may hit any
+context at any time. Each entry's RE tag is replaced by its issue number, because seqs
+are handed out and read in order, so a read takes RE i of context c exactly when its
+number is the first number of c plus i and i is below the REs issued to c. LLR values
+and status fields are free, because the beat count of a group depends only on its RE
+count and RE size. The converters' write order into the reorder buffer and the tags that
+the detectors deliver are not in the proof. They are checked in every simulation by
+``a_lmmse_write_order``, ``a_kbest_write_order``, ``a_read_group`` and ``a_read_index``
+of ``pmd_pack_checker``, which also asserts the proof's group properties as
+``a_group_reads``, ``a_group_takes``, ``a_group_beats`` and ``a_group_sent``.
 
 All DMA proofs run at the design's own sizes, and only the stream cover task uses a
 16-beat buffer and packets of up to 3 beats to reach its cover points sooner. The write,

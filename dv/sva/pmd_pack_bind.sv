@@ -36,5 +36,15 @@ bind pmd_pack pmd_pack_checker #(
     .rob_read      (rob_read),
     .rob_read_seq  (rob_read_seq),
     .read_decision (u_drain.read_decision),
-    .drain_ctx     (drain_ctx)
+    .drain_ctx     (drain_ctx),
+    .free_ctx      (free_ctx),
+    .drain_start   (u_drain.start),
+    .drain_take    (u_drain.take),
+    .drain_data    (u_drain.data_emit),
+    .drain_status  (u_drain.status_emit),
+    .drain_cut     (u_drain.cut),
+    .drain_zero    (u_drain.group_zero),
+    .drain_re_count(ctx_re_count[drain_ctx]),
+    .drain_re_bytes(ctx_re_bytes[drain_ctx]),
+    .drain_issued  (ctx_issued[drain_ctx])
 );

@@ -3,42 +3,53 @@
 module pmd_pack_checker
   import pmd_pkg::*;
 #(
-    parameter int unsigned NT_MAX = 4,
-    parameter bit          DMA    = 1'b0
+    parameter  int unsigned NT_MAX     = 4,
+    parameter  bit          DMA        = 1'b0,
+    localparam int unsigned RE_BYTES_W = $clog2(NT_MAX * Q_MAX + 1)
 ) (
-    input logic                      clk,
-    input logic                      rst_n,
-    input logic                      lmmse_valid,
-    input re_tag_t                   lmmse_tag,
-    input logic                      kbest_valid,
-    input re_tag_t                   kbest_tag,
-    input logic                      info_valid,
-    input logic      [    CTX_W-1:0] info_ctx,
-    input logic                      info_malformed,
-    input logic                      info_bus_error,
-    input logic                      param_valid,
-    input logic      [    CTX_W-1:0] param_ctx,
-    input logic                      llr_tvalid,
-    input logic                      llr_tready,
-    input logic      [   AXIS_W-1:0] llr_tdata,
-    input logic                      llr_tlast,
-    input llr_user_t                 llr_tuser,
-    input logic                      status_valid,
-    input grp_code_e                 status_code,
-    input logic      [   SLOT_W-1:0] status_slot,
-    input logic      [    SLOTS-1:0] status_pending,
-    input logic      [    SLOTS-1:0] job_aborted,
-    input logic                      ctx_free,
-    input logic                      rob_free,
-    input logic      [      CTX-1:0] ctx_held,
-    input logic      [ROB_DEPTH-1:0] rob_ready,
-    input logic                      rob_write,
-    input logic      [    ROB_W-1:0] rob_write_seq,
-    input logic      [          1:0] write_grant,
-    input logic                      rob_read,
-    input logic      [    ROB_W-1:0] rob_read_seq,
-    input logic                      read_decision,
-    input logic      [    CTX_W-1:0] drain_ctx
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       lmmse_valid,
+    input re_tag_t                    lmmse_tag,
+    input logic                       kbest_valid,
+    input re_tag_t                    kbest_tag,
+    input logic                       info_valid,
+    input logic      [     CTX_W-1:0] info_ctx,
+    input logic                       info_malformed,
+    input logic                       info_bus_error,
+    input logic                       param_valid,
+    input logic      [     CTX_W-1:0] param_ctx,
+    input logic                       llr_tvalid,
+    input logic                       llr_tready,
+    input logic      [    AXIS_W-1:0] llr_tdata,
+    input logic                       llr_tlast,
+    input llr_user_t                  llr_tuser,
+    input logic                       status_valid,
+    input grp_code_e                  status_code,
+    input logic      [    SLOT_W-1:0] status_slot,
+    input logic      [     SLOTS-1:0] status_pending,
+    input logic      [     SLOTS-1:0] job_aborted,
+    input logic                       ctx_free,
+    input logic                       rob_free,
+    input logic      [       CTX-1:0] ctx_held,
+    input logic      [ ROB_DEPTH-1:0] rob_ready,
+    input logic                       rob_write,
+    input logic      [     ROB_W-1:0] rob_write_seq,
+    input logic      [           1:0] write_grant,
+    input logic                       rob_read,
+    input logic      [     ROB_W-1:0] rob_read_seq,
+    input logic                       read_decision,
+    input logic      [     CTX_W-1:0] drain_ctx,
+    input logic      [     CTX_W-1:0] free_ctx,
+    input logic                       drain_start,
+    input logic                       drain_take,
+    input logic                       drain_data,
+    input logic                       drain_status,
+    input logic                       drain_cut,
+    input logic                       drain_zero,
+    input logic      [RE_COUNT_W-1:0] drain_re_count,
+    input logic      [RE_BYTES_W-1:0] drain_re_bytes,
+    input logic      [RE_COUNT_W-1:0] drain_issued
 );
 
   localparam int unsigned QUEUE_DEPTH = 4;
@@ -56,12 +67,23 @@ module pmd_pack_checker
   logic      [RE_COUNT_W-1:0] reads_in_group;
   logic      [     ROB_W-1:0] next_read_seq;
 
+  // Reads, takes and beats of the group at the drain, and beats sent per group
+  localparam int unsigned BEATS_W = 10;
+  localparam int unsigned BYTES_W = 13;
+
+  logic    [RE_COUNT_W-1:0] group_reads;
+  logic    [RE_COUNT_W-1:0] group_takes;
+  logic    [   BYTES_W-1:0] group_bytes;
+  logic    [   BEATS_W-1:0] group_beats;
+  logic    [   BEATS_W-1:0] sent_beats;
+  logic    [   BEATS_W-1:0] ctx_beats   [CTX];
+
   // Seqs in order per detector, from input to reorder buffer write
-  logic      [     ROB_W-1:0] order_seq      [        2] [QUEUE_DEPTH];
-  logic      [   QUEUE_W-1:0] order_head     [        2];
-  logic      [   QUEUE_W-1:0] order_tail     [        2];
-  logic                       source_valid   [        2];
-  re_tag_t                    source_tag     [        2];
+  logic    [     ROB_W-1:0] order_seq   [  2] [QUEUE_DEPTH];
+  logic    [   QUEUE_W-1:0] order_head  [  2];
+  logic    [   QUEUE_W-1:0] order_tail  [  2];
+  logic                     source_valid[  2];
+  re_tag_t                  source_tag  [  2];
 
   assign source_valid[0] = lmmse_valid;
   assign source_valid[1] = kbest_valid;
@@ -81,6 +103,35 @@ module pmd_pack_checker
     end
     if (llr_tvalid && llr_tready) begin
       group_user <= llr_tuser;
+    end
+    if (drain_status) begin
+      ctx_beats[drain_ctx] <= group_beats;
+    end
+  end
+
+  // Count each group from the drain's start, and its data beats sent
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      group_reads <= '0;
+      group_takes <= '0;
+      group_bytes <= '0;
+      group_beats <= '0;
+      sent_beats  <= '0;
+    end else begin
+      if (drain_start) begin
+        group_reads <= '0;
+        group_takes <= '0;
+        group_bytes <= '0;
+        group_beats <= '0;
+      end else begin
+        group_reads <= group_reads + RE_COUNT_W'(rob_read);
+        group_takes <= group_takes + RE_COUNT_W'(drain_take);
+        group_bytes <= group_bytes + (drain_take ? BYTES_W'(drain_re_bytes) : '0);
+        group_beats <= group_beats + BEATS_W'(drain_data);
+      end
+      if (llr_tvalid && llr_tready) begin
+        sent_beats <= llr_tuser.status ? '0 : sent_beats + 1'b1;
+      end
     end
   end
 
@@ -292,6 +343,39 @@ module pmd_pack_checker
         "entry %0d holds RE %0d of its group out of order",
         rob_read_seq,
         entry_re_index[rob_read_seq]
+    );
+
+  // Each group closes after exactly its REs were read, or the REs issued to it
+  // if it is cut, and otherwise once every RE was taken and sent in full beats
+  a_group_reads :
+  assert property (drain_status |->
+      group_reads == (drain_zero ? '0 : drain_cut ? drain_issued : drain_re_count))
+  else $error("context %0d closed after %0d reorder buffer reads", drain_ctx, group_reads);
+
+  a_group_takes :
+  assert property (drain_status && !drain_cut |-> group_takes == drain_re_count)
+  else $error("context %0d closed after %0d of its REs", drain_ctx, group_takes);
+
+  a_group_beats :
+  assert property (drain_status && !drain_cut |->
+      32'(group_bytes) == 32'(drain_re_count) * 32'(drain_re_bytes) &&
+      32'(group_beats) * LLRS_PER_BEAT >= 32'(group_bytes) &&
+      32'(group_beats) * LLRS_PER_BEAT < 32'(group_bytes) + LLRS_PER_BEAT)
+  else
+    $error("context %0d closed with %0d beats for %0d bytes", drain_ctx, group_beats, group_bytes);
+
+  // Every data beat of a group leaves before its status beat, and none is lost
+  // unless the group is ABORTED
+  a_group_sent :
+  assert property (llr_tvalid && llr_tready && llr_tuser.status |->
+      sent_beats <= ctx_beats[free_ctx] &&
+      (llr_tdata[3:0] == 4'(GRP_ABORTED) || sent_beats == ctx_beats[free_ctx]))
+  else
+    $error(
+        "status beat of context %0d after %0d of its %0d data beats",
+        free_ctx,
+        sent_beats,
+        ctx_beats[free_ctx]
     );
 
   c_stall :

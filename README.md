@@ -121,6 +121,7 @@ Each figure names the command that measured it. Targets are the requirements'.
 | AXI rules of the DMA read and write engines (valid held with a stable payload, burst shape, 4 KB, WLAST, outstanding limits) | proof | proved (k-induction) | `make formal` |
 | Abort drain of a DMA stream once its last read is answered, in cycles with `tready` high, RE / channel stream | 257 / 225 cycles | proved (k-induction) | `make formal` |
 | Group contexts: ingest allocates only a free one, in order, and the packer frees only one it holds, with reset in any cycle | proof | proved (k-induction, assume-guarantee at the packer's ports) | `make formal` |
+| Packer drain reads every RE of a group once and in order (only those issued if the group is aborted), and sends all its data beats before its status beat | proof | proved (k-induction, packer table and RE issue modeled) | `make formal` |
 | Cycles from the job queue's last status input of the oldest job to its record push | 5 from the beat leaving the block | 1, proved (k-induction) | `make formal` |
 | Line and branch coverage of `rtl/` | 90 % | 91.9 % lines, 92.0 % branches | `make coverage` |
 | Mutants killed or proved equivalent, 38 rows (32 core, 6 DMA) | at most 2 waived | 31 killed, 6 proved, 1 waived | `make mutants` |
@@ -332,10 +333,11 @@ The test suite passes with these items open. Each has its reason.
     fetch and its entry into a slot, the case of design review finding CR8.
 15. The AXI rules are proved on the DMA's read and write engines only. The descriptor
     ring reader and the read arbiter, which sets the read ID, are checked by
-    `pmd_axi_checker` in simulation. The packer's RE order (every RE of a group leaves
-    once and in order, its status beat after its last LLR beat) is not proved and is
-    checked in simulation only. The context proofs and the packer's formal harness are of
-    the handset build. The last `make formal` took 38 minutes while other builds loaded
+    `pmd_axi_checker` in simulation. The packer's RE order is proved on its drain alone,
+    with the packer's group table and the RE issue modeled in the harness, so the
+    converters' write order into the reorder buffer and the tags that the detectors deliver
+    are checked in simulation only. The context proofs and the packer's formal harnesses are
+    of the handset build. The last `make formal` took 38 minutes while other builds loaded
     the machine, far above the 12 minutes aimed at for CI, and the job queue proof took
     about half of it (see Proofs in the verification document for each task's time).
 16. Some paths meet timing before placement only because their wide nets are not yet
