@@ -570,7 +570,10 @@ from the same ``sby`` command run on its own after its cover points were changed
 cover point, a reset with bursts in flight followed by a new burst, lies deeper than 30
 steps. The job queue
 tasks are the slowest, and the whole of ``make formal`` is above the 12 minutes aimed at
-for CI on this machine under this load.
+for CI on this machine under this load. The ``pmd_pack`` and ``pmd_pack_order`` rows are
+from the same ``sby`` command run on its own for each file, after the drain's fetch
+decision was registered, with the machine loaded about 1 to 2.5 times over. The order
+proof is above the 3 minutes aimed at for a single task.
 
 ========================= ====== ========= ============
 Task                      Result Wall time Process time
@@ -588,8 +591,10 @@ Task                      Result Wall time Process time
 ``pmd_job_queue_cover``   PASS   1111 s    549 s
 ``pmd_normalize_prove``   PASS   8 s       3 s
 ``pmd_normalize_cover``   PASS   46 s      29 s
-``pmd_pack_prove``        PASS   12 s      6 s
-``pmd_pack_cover``        PASS   24 s      19 s
+``pmd_pack_prove``        PASS   17 s      9 s
+``pmd_pack_cover``        PASS   27 s      24 s
+``pmd_pack_order_prove``  PASS   425 s     414 s
+``pmd_pack_order_cover``  PASS   52 s      39 s
 ========================= ====== ========= ============
 
 Mutants
