@@ -98,9 +98,12 @@ Both mappings behave the same at the wrapper ports. Read data appears in the cyc
 the read and holds until the next read. A read of the word being written in the same
 cycle returns the old word, and a write through ``pmd_ram_sp`` returns the old word too.
 The Liberty views of the macros do not define these cases, so the simulation models in
-``dv/macros`` follow the flop mapping, and no user may rely on them. The RAM checker
-(``pmd_ram_checker``) fails a simulation in which a ``pmd_ram_1r1w`` reads the word that
-it writes in the same cycle. No unit instantiates ``pmd_ram_sp``.
+``dv/macros`` follow the flop mapping, and no user may rely on them. A unit must never
+read a word of a ``pmd_ram_1r1w`` in the cycle in which it writes that word, and the RAM
+checker (``pmd_ram_checker``) fails a simulation that does. This holds in reset as well,
+because at the first reset edge the control flops still hold their power-up values. The
+QRD gates the read enable of its row stores with ``rst_n`` for this reason. The other
+units do not yet (see Known issues in the README). No unit instantiates ``pmd_ram_sp``.
 
 The models are for simulation only. ``make lint`` reads them, ``make elab`` takes the
 macros as black boxes from their ports, and synthesis takes them from the Liberty views

@@ -248,9 +248,11 @@ module pmd_qrd
   // Read the rows of the oldest complete group into an empty output register. The read
   // enable drives every row-store macro, so it is kept off out.ready, which passes
   // combinationally through the selector from the R inversion. A group leaves at most
-  // every other cycle, far above one per initiation interval.
+  // every other cycle, far above one per initiation interval. The read is also kept off in
+  // reset, because at the first reset edge the count, the output register and the row
+  // stores' write enables still hold their power-up values.
   assign output_fire = out.valid && out.ready;
-  assign output_read = complete_count != '0 && !output_valid;
+  assign output_read = rst_n && complete_count != '0 && !output_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
