@@ -49,13 +49,11 @@ that the checkers never judge the random state before the first reset.
 
 Every bench that builds a RAM wrapper binds ``pmd_ram_checker``. It fails a simulation
 in which a ``pmd_ram_1r1w`` reads the word that it writes in the same cycle, because the
-macros leave that read undefined. Instances whose path contains a part listed in
-``KNOWN_RAM_COLLISIONS`` in ``dv/tests/pmd_sim.py`` count the case, report the first one
-as a warning and print the count at the end of the run instead. The list names the row
-stores of the QRD steps (see Known issues in the README), and
-``test_top_cpe_rams_not_read_while_written`` runs ``register_map`` without it as a known
-issue. A ``pmd_ram_sp`` has one port, so its reads never meet its writes, and the checker
-does not judge the read data of its write cycles.
+macros leave that read undefined. It judges every clock edge after time zero, the edges
+in reset included, and no instance is excused. ``test_top_cpe_rams_not_read_while_written``
+runs ``register_map``, which moves no detection data, so a failure in it comes from the
+power-up state at the first reset edge. A ``pmd_ram_sp`` has one port, so its reads never
+meet its writes, and the checker does not judge the read data of its write cycles.
 
 ======================= ====================================================================
 Test                    Stimulus and checks

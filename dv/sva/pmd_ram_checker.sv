@@ -22,44 +22,12 @@ module pmd_ram_checker #(
   logic read_in_range;
   logic write_in_range;
   logic read_meets_write;
-  bit known_collision;
-  int unsigned collisions;
 
   // Start with no word written
   initial begin
     written = '0;
     expect_valid = 1'b0;
-    collisions = 0;
   end
-
-  // Let the instances named in +pmd_ram_known_collision (comma-separated parts of the
-  // path) count a read of the word being written instead of failing, so that a known
-  // case in one unit does not stop every simulation
-  initial begin
-    string path;
-    string names;
-    int unsigned start;
-    known_collision = 1'b0;
-    path = $sformatf("%m");
-    if ($value$plusargs("pmd_ram_known_collision=%s", names)) begin
-      start = 0;
-      for (int unsigned index = 0; index <= names.len(); index++) begin
-        if (index == names.len() || names[index] == ",") begin
-          if (index > start && contains(path, names.substr(start, index - 1))) begin
-            known_collision = 1'b1;
-          end
-          start = index + 1;
-        end
-      end
-    end
-  end
-
-  function automatic bit contains(string text, string part);
-    for (int unsigned index = 0; index + part.len() <= text.len(); index++) begin
-      if (text.substr(index, index + part.len() - 1) == part) return 1'b1;
-    end
-    return 1'b0;
-  endfunction
 
   assign read_in_range = 32'(read_address) < DEPTH;
   assign write_in_range = 32'(write_address) < DEPTH;
@@ -113,24 +81,8 @@ module pmd_ram_checker #(
   // data of that cycle undefined, although the flops and the models return the
   // old word.
   a_read_meets_write :
-  assert property (!(read_meets_write && !known_collision))
+  assert property (!read_meets_write)
   else $error("read of word %0d in the cycle it is written", read_address);
-
-  // Count the known cases and report the first
-  always @(posedge clk) begin
-    if ($time != 0 && read_meets_write && known_collision) begin
-      if (collisions == 0) begin
-        $warning("read of word %0d in the cycle it is written, a known case", read_address);
-      end
-      collisions <= collisions + 1;
-    end
-  end
-
-  final begin
-    if (collisions != 0) begin
-      $display("%m: %0d reads of a word in the cycle it was written", collisions);
-    end
-  end
 
   c_read_after_write :
   cover property (read_enable && $past(write_enable) && read_address == $past(write_address));

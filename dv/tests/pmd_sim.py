@@ -26,10 +26,6 @@ for _directory in (Path(__file__).resolve().parent, REPO_ROOT / "dv" / "model"):
 BUILD_JOBS = 2
 cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = BUILD_JOBS
 
-# RAM instances, by a part of their path, that read a word in the cycle it is written.
-# The RAM checker counts these instead of failing (README, known issues).
-KNOWN_RAM_COLLISIONS = ("u_step.u_rows",)
-
 # Warnings switched off in simulation builds, mapped to their reasons. Lint
 # runs -Wall on its own, so only warnings that are on by default count here.
 SIMULATION_WAIVERS = {}
@@ -127,7 +123,6 @@ def run(
     seed=None,
     waves=False,
     extra_env=None,
-    known_ram_collisions=KNOWN_RAM_COLLISIONS,
 ):
     """Build toplevel with Verilator and run the cocotb tests of test_module.
 
@@ -166,8 +161,6 @@ def run(
         "+verilator+rand+reset+2",
         f"+verilator+seed+{seed}",
     ]
-    if known_ram_collisions:
-        run_plusargs.append("+pmd_ram_known_collision=" + ",".join(known_ram_collisions))
     if coverage:
         # One file per run, because the runs of a build would overwrite one another
         cases = testcase if isinstance(testcase, (list, tuple)) else [testcase or "all"]

@@ -1793,14 +1793,12 @@ def test_top_cpe(testcase):
     )
 
 
-@pytest.mark.known_issue(reason="a QRD step's row store reads a word in the cycle it is written, once in every CPE run")
 def test_top_cpe_rams_not_read_while_written():
-    # register_map with no RAM instance excused from the read-meets-write assertion
+    # Run register_map, whose only RAM traffic is the power-up state met at the first reset edge
     pmd_sim.run(
         toplevel="pmd_top_cpe_tb",
         sources=sources(),
         test_module="test_top_cpe",
         build_name="top_cpe",
         testcase="register_map",
-        known_ram_collisions=(),
     )

@@ -272,7 +272,7 @@ The test suite passes with these items open. Each has its reason.
    microarchitecture document). The macro models in `dv/macros` return the old word when
    a read meets a write of the same word, a case that the macros' Liberty views do not
    define. The RAM checker fails a simulation in which a `pmd_ram_1r1w` reads the word
-   that it writes in the same cycle, apart from the case in known issue 17.
+   that it writes in the same cycle.
 4. Area is far above the review's estimate. The handset synthesizes to 306,739 um^2 and
    the CPE to 510,294 um^2, and 61 % of the handset's bits in flops are in the K-best
    levels (see the full-top results). Of the area that the microarchitecture document
@@ -348,10 +348,11 @@ The test suite passes with these items open. Each has its reason.
     bits and the drain arithmetic before it reaches the read enables of the buffer's
     macros. Each can be cut with a registered ready or enable at a cost of about one
     cycle per group or per RE read, which the intervals allow, but none has been changed.
-17. The row store of QRD step 6 in the CPE build
-    (`pmd_top_cpe_tb.u_top.u_core.u_qrd.g_step[6].u_step.u_rows`) reads word 13 in the
-    cycle in which it writes it, once in every CPE top run, in cycle 500 whatever the
-    case's traffic. The macros leave that read undefined. No handset top run shows such a
-    read. The RAM checker counts the case in the QRD row stores (`KNOWN_RAM_COLLISIONS` in
-    `dv/tests/pmd_sim.py`) instead of failing, and `test_top_cpe_rams_not_read_while_written`
-    runs `register_map` without that exception and fails on it.
+17. At the first reset edge the control flops still hold their power-up values, and a
+    `pmd_ram_1r1w` whose read and write enables are decoded from them can read the word
+    it writes in that cycle. The read data is never used, but the macros leave that read
+    undefined. The QRD row stores gate their read enable with `rst_n`. The row stores of
+    the DMA stream and write buffer, the K-best and LLR parameter stores, the
+    matrix-vector engine, the packer's reorder buffer, the QRD steps' column buffers and
+    the RE issue's buffers do not. The top and unit runs at their fixed seeds show no
+    such read in them. Other seeds were not run.
