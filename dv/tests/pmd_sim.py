@@ -26,10 +26,6 @@ for _directory in (Path(__file__).resolve().parent, REPO_ROOT / "dv" / "model"):
 BUILD_JOBS = 2
 cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = BUILD_JOBS
 
-# RAM instances, by a part of their path, that read a word in the cycle it is written.
-# The RAM checker counts these instead of failing (README, known issues).
-KNOWN_RAM_COLLISIONS = ("u_step.u_rows",)
-
 # Gate-level builds: the ASAP7 cell models, which ship with the flow, and the
 # testbench's own signals made public in place of every net of the netlist
 GATE_CELL_MODELS = "$FLOW_HOME/platforms/asap7/verilog/stdcell"
@@ -159,7 +155,6 @@ def run(
     seed=None,
     waves=False,
     extra_env=None,
-    known_ram_collisions=KNOWN_RAM_COLLISIONS,
     gate=False,
     build_args=(),
 ):
@@ -204,8 +199,6 @@ def run(
         "+verilator+rand+reset+2",
         f"+verilator+seed+{seed}",
     ]
-    if known_ram_collisions:
-        run_plusargs.append("+pmd_ram_known_collision=" + ",".join(known_ram_collisions))
     if coverage:
         # One file per run, because the runs of a build would overwrite one another
         cases = testcase if isinstance(testcase, (list, tuple)) else [testcase or "all"]

@@ -385,7 +385,7 @@ The test suite passes with these items open. Each has its reason.
    microarchitecture document). The macro models in `dv/macros` return the old word when
    a read meets a write of the same word, a case that the macros' Liberty views do not
    define. The RAM checker fails a simulation in which a `pmd_ram_1r1w` reads the word
-   that it writes in the same cycle, apart from the case in known issue 17.
+   that it writes in the same cycle.
 4. Area is far above the review's estimate. The handset synthesizes to 306,739 um^2 and
    the CPE to 510,294 um^2, and 61 % of the handset's bits in flops are in the K-best
    levels (see the full-top results). Every item of area that the microarchitecture
@@ -471,15 +471,17 @@ The test suite passes with these items open. Each has its reason.
     no full top has been placed. The RE issue still decides each issue in the cycle in
     which it reads the RE buffer's macros, which the unit alone routes with +54.5 ps of
     setup slack.
-17. The row store of QRD step 6 in the CPE build
-    (`pmd_top_cpe_tb.u_top.u_core.u_qrd.g_step[6].u_step.u_rows`) reads word 13 in the
-    cycle in which it writes it, once in every CPE top run, in cycle 500 whatever the
-    case's traffic. The macros leave that read undefined. No handset top run shows such a
-    read. The RAM checker counts the case in the QRD row stores (`KNOWN_RAM_COLLISIONS` in
-    `dv/tests/pmd_sim.py`) instead of failing, and `test_top_cpe_rams_not_read_while_written`
-    runs `register_map` without that exception and fails on it.
+17. At the first reset edge the control flops still hold their power-up values, and a
+    `pmd_ram_1r1w` whose read and write enables are decoded from them can read the word
+    it writes in that cycle. The read data is never used, but the macros leave that read
+    undefined. The QRD row stores gate their read enable with `rst_n`. The row stores of
+    the DMA stream and write buffer, the K-best and LLR parameter stores, the
+    matrix-vector engine, the packer's reorder buffer, the QRD steps' column buffers and
+    the RE issue's buffers do not. The top and unit runs at their fixed seeds show no
+    such read in them. Other seeds were not run.
 18. The synthesized handset netlist has not passed `make gate` or `make gate-x`, so the
     release checks of a top-level test on the netlist and of a reset from X are unmet.
     The Icarus compile of the netlist needed more than 13.3 GB and was stopped, and the
     Verilator build ran out of memory at a limit of 9 GB. The gate-level runs have passed on the DMA and RE issue
-    netlists only, through their wrappers (Gate-level runs above). The CPE top has not been synthesized for them.
+    netlists only, through their wrappers (Gate-level runs above). The CPE top has not
+    been synthesized for them.
