@@ -781,9 +781,9 @@ runs it in place of a plain ``make test``.
 Measure                                          Result       Run
 ================================================ ============ ============================
 Lines of ``rtl/``                                91.9 %       ``make coverage``
-Branches of ``rtl/``                             92.0 %       ``make coverage``
-Checker cover points hit, counted per instance   200 of 277   ``make coverage``
-Required cover points hit, by checker and build  119 of 124   ``make coverage``
+Branches of ``rtl/``                             92.2 %       ``make coverage``
+Checker cover points hit, counted per instance   250 of 327   ``make coverage``
+Required cover points hit, by checker and build  152 of 152   ``make coverage``
 ================================================ ============ ============================
 
 Lines and branches are also counted per instance. Functions that run only at elaboration,
@@ -800,7 +800,7 @@ module of the simulation, the first name in the point's hierarchy in the coverag
 ``pmd_top_hs_tb``, ``pmd_top_cpe_tb``, or the top of a unit bench (for example
 ``pmd_qrd_tb``). The hits of every instance of a checker in a build are added, so the RAM
 checker's point is hit in a build once any RAM wrapper of that build reads a word in the
-cycle it is written. A unit bench counts as one build over all of its parameter sets,
+cycle after it is written. A unit bench counts as one build over all of its parameter sets,
 because they share its hierarchy.
 
 ``dv/cover_points.csv`` lists every checker, cover statement and build, and its Required
@@ -832,25 +832,10 @@ with ``yes`` wherever a test reaches it. The check names each point that the lis
 You can run it alone on a merged file with
 ``python3 dv/cover_points.py build/coverage/coverage.dat``.
 
-The check was measured in two steps, on the default seeds. A full ``make coverage
-TEST_JOBS=3`` ran before the five cases below were added, and all 372 tests passed. Most
-of its coverage files were deleted before the target merged them, so its merge and
-annotate commands were run by hand on a copy merged minutes earlier and the one file
-written after it. That gives the line, branch and cover point totals of the table above.
-The result was then merged with the coverage files of the new cases, each run alone with
-``PMD_COVERAGE=1`` against the same Verilator builds, and ``dv/cover_points.py`` read both
-merged files. The whole target has not been rerun with the new cases.
-
-============================================== ==================== ====================
-Measure                                        Before the new cases With the new cases
-============================================== ==================== ====================
-Required points hit                            119 of 124           124 of 124
-Checker instance points hit                    200 of 277           205 of 277
-Branches of ``rtl/``                           92.0 %               92.1 %
-Points listed as unreachable                   12                   12
-Points required in another build               12                   12
-Open points                                    8                    8
-============================================== ==================== ====================
+The table above is from one full ``make coverage TEST_JOBS=5`` on the default seeds, in
+which 385 tests passed and one known issue failed as expected, before the QRD row-store
+read was gated in reset. The five cases below were added to reach points that the suite
+had missed. Before them, 119 of the then 124 required points were hit.
 
 ======================================== ================== ============================ ========
 Point                                    Build              Case                         Run time

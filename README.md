@@ -125,8 +125,8 @@ Each figure names the command that measured it. Targets are the requirements'.
 | Group contexts: ingest allocates only a free one, in order, and the packer frees only one it holds, with reset in any cycle | proof | proved (k-induction, assume-guarantee at the packer's ports) | `make formal` |
 | Packer drain reads every RE of a group once and in order (only those issued if the group is aborted), and sends all its data beats before its status beat | proof | proved (k-induction, packer table and RE issue modeled) | `make formal` |
 | Cycles from the job queue's last status input of the oldest job to its record push | 5 from the beat leaving the block | 1, proved (k-induction) | `make formal` |
-| Line and branch coverage of `rtl/` | 90 % | 91.9 % lines, 92.0 % branches | `make coverage` |
-| Checker cover points required in their builds by `dv/cover_points.csv` | every one hit | 124 of 124, 119 before the five cases added for them | `make coverage`, then those cases alone (known issue 6) |
+| Line and branch coverage of `rtl/` | 90 % | 91.9 % lines, 92.2 % branches | `make coverage` |
+| Checker cover points required in their builds by `dv/cover_points.csv` | every one hit | 152 of 152 | `make coverage` |
 | Mutants killed or proved equivalent, 38 rows (32 core, 6 DMA) | at most 2 waived | 31 killed, 6 proved, 1 waived | `make mutants` |
 
 Synthesis of single units through their test wrappers, before placement, at the slow
@@ -405,16 +405,17 @@ The test suite passes with these items open. Each has its reason.
    checker asserts this timing in every simulation without the DMA, and the handset proof
    of `make formal` assumes it.
 6. `make coverage` checks the checkers' cover points against `dv/cover_points.csv`, which
-   gives each point and build a reason wherever the point is not required there. The RAM
-   checker's read of a word in the cycle it is written is open in both tops and in the unit
-   benches other than the RAM benches: the CPE reaches it in the QRD row store, on macros
-   that do not define that read (known issue 3), and no handset run reaches it. The QRD
-   holding a group in all 16 of its slots is reached only by `test_qrd` every_slot_held.
-   From the ports it cannot be reached, because only the R inversion holds the QRD output
-   and it takes groups about as fast as the QRD (31 cycles against 40 in the handset, 154
-   against 144 in the CPE). The figures of the check (Coverage in the verification
-   document) come from a full `make coverage` run followed by the new cases alone against
-   the same builds, and the whole target has not been rerun since the cases were added.
+   gives each point and build a reason wherever the point is not required there. Eleven
+   points are open, printed on every run without failing it: the RAM checker's read of a
+   word in the cycle after it was written, in every build but the RAM benches. The MVE
+   reading a group's parameters in the cycle after their broadcast was reached in no top
+   run and is listed as unreachable there, which rests on those runs and not on a proof.
+   The QRD holding a group in all 16 of its
+   slots is reached only by `test_qrd` every_slot_held. From the ports it cannot be
+   reached, because only the R inversion holds the QRD output and it takes groups faster
+   than the QRD delivers them. A hit is counted per checker and build, so a checker
+   instance that never reaches a point is hidden by another instance of the same build
+   that does.
 7. Six mutants are proved equivalent by eqy at reduced array sizes (NR 2 and NT_MAX 2 or
    4), not at the shipped sizes. Each proof file gives its sizes and why they are enough.
    M31 is waived, because its extra pipeline beat after reset is dropped by idle sorters
