@@ -321,12 +321,12 @@ LLR output beat of the last RE in flight, the parameter broadcast of the last K-
 waiting, or the information broadcast. The edge that clears the list LLR unit's output
 valid is the last edge that passes.
 
-The information broadcast reaches both gated units one cycle late, through a register of
-the five fields that they read (``kbest_info``), because the enable takes that cycle to
-open. A K-best group is counted from the R inversion's input handshake, the R inversion
+The information broadcast reaches the K-best unit one cycle late, through a register of
+the fields that it reads (``kbest_info``: valid, context, K and zero-layer mask), because
+the enable takes that cycle to open. The list LLR unit takes no information broadcast,
+because the RE tag carries the layer count and modulation. A K-best group is counted from the R inversion's input handshake, the R inversion
 latency ahead of its parameter broadcast, so the gate also runs while a K-best group is
-inside the R inversion. Parameter broadcasts of LMMSE groups
-do not open the gate, and the K-best copies of such a context are never read, because only
+inside the R inversion. Parameter broadcasts of LMMSE groups do not open the gate, and the K-best copies of such a context are never read, because only
 REs of K-best groups enter the tree.
 
 CTRL.KBEST_CLK_FORCE and reset hold the gate open through its force input, so every gated

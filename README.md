@@ -153,7 +153,7 @@ Layout through the stock flow, with the same configuration and constraints:
 | `pmd_regs` and `pmd_job_queue` (handset) | 11.8k | 0, no unrouted net | +151 / +578 ps | +37 / +39 ps | `make pnr SYNTH_TOP=pmd_job_queue_tb CORE_UTILIZATION=30` |
 | `pmd_ram_1r1w`, 256 x 128 on four fakeregfile 128x64 | 1.4k and 4 macros | 0, no unrouted net | +1,071 / +1,314 ps | +8.5 / +28 ps | `make pnr SYNTH_TOP=pmd_ram_1r1w SYNTH_PARAMS="DEPTH 256 WIDTH 128" SYNTH_NAME=pmd_ram_1r1w_macro` |
 | `pmd_re_issue` (handset), RE buffer on eight fakeregfile 128x64 | 6.9k and 8 macros | 0, no unrouted net | +996 / +1,364 ps | +54.5 / +8.6 ps | `make pnr SYNTH_TOP=pmd_re_issue_syn CORE_UTILIZATION=20` |
-| K-best clock gate, `pmd_kbest_gate` and `pmd_clock_gate` | 60 | 0, no unrouted net | +1,385.6 / +1,526.3 ps | +16.9 / +22.8 ps | `make pnr SYNTH_TOP=pmd_clock_gate_syn SYNTH_FILES="rtl/pmd_kbest_gate.sv rtl/pmd_clock_gate.sv syn/pmd_clock_gate_syn.sv"` |
+| K-best clock gate, `pmd_kbest_gate` and `pmd_clock_gate`, with the enable from a flop | 262 | 0, no unrouted net | +1,342.5 / +1,500.8 ps | +9.8 / +26.9 ps | `make pnr SYNTH_TOP=pmd_clock_gate_syn SYNTH_FILES="rtl/pmd_pkg.sv rtl/pmd_grp_info_if.sv rtl/pmd_kbest_gate.sv rtl/pmd_clock_gate.sv syn/pmd_clock_gate_syn.sv"` |
 | QRD tree level (handset), first level of a column step | 14,727 | 0, no unrouted net | +813.0 / +1,480.8 ps | +43.8 / +25.6 ps | `make pnr SYNTH_TOP=pmd_qrd_level_syn CORE_UTILIZATION=30 SYNTH_FILES="rtl/pmd_pkg.sv rtl/pmd_cordic.sv rtl/pmd_qrd_level.sv syn/pmd_qrd_level_syn.sv"` |
 | QRD row store (CPE), 32 x 579 on 13 fakeregfile 32x46 | 1,199 and 13 macros | not reached, stopped in clock-tree synthesis | not reached | -184.2 ps before hold repair, -131.7 ps where the repair stopped | `make pnr SYNTH_TOP=pmd_qrd_rows_syn CORE_UTILIZATION=15 SYNTH_FILES="rtl/pmd_pkg.sv rtl/pmd_ram_1r1w_tile.sv rtl/pmd_ram_1r1w.sv syn/pmd_qrd_rows_syn.sv"` |
 
@@ -191,7 +191,7 @@ been run yet are listed with the files they need.
 
 | Wrapper | Unit | Files in `SYNTH_FILES`, after `rtl/pmd_pkg.sv` |
 | --- | --- | --- |
-| `syn/pmd_clock_gate_syn.sv` | K-best clock gate and its enable | `rtl/pmd_kbest_gate.sv rtl/pmd_clock_gate.sv` (no package) |
+| `syn/pmd_clock_gate_syn.sv` | K-best clock gate and its enable | `rtl/pmd_grp_info_if.sv rtl/pmd_kbest_gate.sv rtl/pmd_clock_gate.sv` |
 | `syn/pmd_qrd_level_syn.sv` | First tree level of a QRD column step, two pairs on one CORDIC lane | `rtl/pmd_cordic.sv rtl/pmd_qrd_level.sv` |
 | `syn/pmd_qrd_rows_syn.sv` | Row store of a QRD column step | `rtl/pmd_ram_1r1w_tile.sv rtl/pmd_ram_1r1w.sv` |
 | `syn/pmd_rinv_scale_syn.sv` | LMMSE bias and LLR scale of the R inversion | `rtl/pmd_rinv_scale.sv` |
@@ -218,10 +218,11 @@ python3 syn/pnr_summary.py build/syn/pmd_clock_gate_syn
 ```
 
 `make pnr` also reports the setup and hold slack at the enable of every ICG cell. The
-K-best clock gate's enable check has +1,989.1 / +2,184.9 ps setup and +217.2 / +99.9 ps
-hold slack at the slow / fast corner. Two of its seven terms are launched on the gated
-clock, whose tree in the wrapper is two buffers deep. In the K-best the gated tree is far
-deeper, so these terms arrive later and the check must be timed again in a K-best layout.
+K-best clock gate's enable check has +2,079.6 / +2,228.5 ps setup and +216.1 / +103.0 ps
+hold slack at the slow / fast corner. The enable is one flop of the free-running clock,
+so the depth of the gated clock tree does not enter its launch, but the gated tree in the
+wrapper is two buffers deep and the check must be timed again in a K-best layout, where
+the gate drives a far larger tree.
 
 | Unit | Laid out | Through |
 | --- | --- | --- |
