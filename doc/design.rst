@@ -281,9 +281,12 @@ units, and the copies cost no cycle. The store flops carry the keep attribute, b
 synthesis would otherwise merge them into one. The RE issue marks a context ready with its
 own bit as well, so no RE of a group reaches a unit before that unit holds the group's
 parameters. The fields of a broadcast hold in the cycle of ``valid`` and in the cycle
-after it, because the filter stage takes its next group only once it is empty again. A
-store bit can therefore be registered once more on its way to its unit, and
-``a_fields_held`` in ``pmd_rinv_checker`` fails if a field changes in that cycle.
+after it, because the filter stage takes its next group only once it is empty again, and
+``a_fields_held`` in ``pmd_rinv_checker`` fails if a field changes in that cycle. A store
+bit of a unit on the free-running clock can therefore be registered once more on its way
+to the unit. The bits of the K-best and list LLR units must not be, because the K-best
+clock gate is open for a K-best broadcast only in the cycle of ``valid`` and may close
+in the cycle after it.
 
 K-best search
 -------------
@@ -316,9 +319,10 @@ their parameters            group                          group
 
 The gate therefore opens in the cycle after the RE issue sends the first K-best RE, which
 is the MVE latency less one cycle (11 cycles in the handset and 16 in the CPE) before the
-RE reaches the first level. It closes in the cycle after the last of these beats: the list
-LLR output beat of the last RE in flight, the parameter broadcast of the last K-best group
-waiting, or the information broadcast. The edge that clears the list LLR unit's output
+RE reaches the first level. The enable falls in the cycle after the last of these beats:
+the list LLR output beat of the last RE in flight, the parameter broadcast of the last
+K-best group waiting, or the cycle of ``kbest_info``, which is the cycle after the
+information broadcast. The edge that clears the list LLR unit's output
 valid is the last edge that passes.
 
 The information broadcast reaches the K-best unit one cycle late, through a register of
@@ -366,15 +370,18 @@ where it differs.
        a group only when it is empty, so each ready is the full flag of its own stage
        (``!prep_full`` at the R inversion, ``!metric_valid`` at the selector). A group
        moves at most every other cycle per stage, and the R inversion's interval grows
-       by one cycle (32 and 155 cycles against groups every 40 and 144).
+       by one cycle (32 and 155 cycles, against a QRD interval of 40 and 144 and a
+       minimum group period of 48 and 192).
    * - ``param.valid`` (``pmd_grp_param_if``)
      - R inversion
      - Over 12,000: the MVE staging registers 576 (2,304), the K-best row stores 9,120
        in flops and 4 macros, the list LLR label store 2,560, the LMMSE group store, the
        RE issue and packer copies
      - Was a decode of the R inversion's filter state
-     - Fixed. ``param.valid`` is a flop that only the K-best clock gate and the
-       checkers read, and each storing unit writes with its own flop of ``param.store``,
+     - Fixed. ``param.valid`` is a flop that the K-best clock gate, the R inversion's
+       broadcast spacing and the checkers read, and each storing unit writes with its own
+       flop of ``param.store``. Synthesis may merge ``param.valid`` into one of the kept
+       store flops, which adds those few loads to that one unit's enable,
        loaded from the same decode in the same cycle, so no cycle is added. The
        payload holds in the cycle of valid and the one after it.
    * - ``info.valid`` (``pmd_grp_info_if``)

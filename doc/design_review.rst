@@ -256,7 +256,13 @@ Area and timing changes
 
 The area cuts of the K-best unit and the change to the QRD's output handshake made after
 the first full-top synthesis were reviewed afterwards from their diffs and the
-microarchitecture document, in the same way.
+microarchitecture document, in the same way. So were the later changes that drive the
+wide nets from flops (the K-best clock-gate enable, the per-unit parameter store enables,
+the stages that take a group only when empty and the packer's registered read), the
+layer count and modulation in the RE tag, and the QRD row-store read kept off in reset.
+That review read the RTL diffs and worked the cases through by hand, and nothing was
+simulated for it. It found no case of corrupt data, hang or wrong LLR, and the rows from
+AR5 on are what it found.
 
 .. list-table::
    :header-rows: 1
@@ -307,3 +313,36 @@ microarchitecture document, in the same way.
      - ``make synth SYNTH_TOP=pmd_top_cpe ABC_AREA=1 CORNERS=WC``; ``test_qrd``
        back_to_back_interval; the take-when-empty assertions of ``pmd_select_checker``
        and ``pmd_rinv_checker``
+   * - AR5
+     - The microarchitecture document allowed every parameter store enable to be
+       registered once more on its way to its unit. For a lone K-best group the clock
+       gate is open in the cycle of the broadcast and may close in the next, so a
+       K-best or list LLR store enable one cycle later would either be lost or act at
+       the next open edge, on the fields of a later group.
+     - medium
+     - The rule now allows the extra register only for units on the free-running clock.
+       No store enable is registered again in the RTL.
+     - ``a_open_for_param`` in ``pmd_kbest_gate_checker``; ``a_store_copies`` in
+       ``pmd_rinv_checker``
+   * - AR6
+     - ``param.valid`` carries no keep attribute, so synthesis can merge it into one of
+       the six kept store flops, and the gate's count and the R inversion's broadcast
+       spacing then load that unit's enable net.
+     - low
+     - None needed, because these are a few loads. The Timing section says so.
+     - None
+   * - AR7
+     - A lone K-best group opens the gate at the R inversion's input, 75 to 78 cycles in
+       the handset and 273 to 280 in the CPE before its broadcast, while nothing in the
+       gated domain works.
+     - low
+     - None yet. An enable from the R inversion's last filter state would shorten it.
+       Listed in the README's known issues.
+     - None
+   * - AR8
+     - The clock-gate text said that the gate closes in the cycle after an information
+       broadcast, and the Timing table compared the R inversion's interval with the
+       QRD's instead of the minimum group period.
+     - low
+     - Both texts corrected.
+     - None

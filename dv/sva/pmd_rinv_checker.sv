@@ -100,8 +100,8 @@ module pmd_rinv_checker
   assign held = write_pointer - read_pointer;
 
   // Keep the broadcast fields of the cycle before
-  // A store enable may be registered again on its way to a unit, so the fields must hold for one
-  // cycle after the broadcast.
+  // A store enable of a unit on the free-running clock may be registered again on its way to
+  // the unit, so the fields must hold for one cycle after the broadcast.
   always_ff @(posedge clk) begin
     previous_scalars <= {
       param_ctx,

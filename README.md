@@ -483,7 +483,13 @@ The test suite passes with these items open. Each has its reason.
     such read in them. Other seeds were not run.
 18. The synthesized handset netlist has not passed `make gate` or `make gate-x`, so the
     release checks of a top-level test on the netlist and of a reset from X are unmet.
-    The Icarus compile of the netlist needed more than 13.3 GB and was stopped, and the
-    Verilator build ran out of memory at a limit of 9 GB. The gate-level runs have passed on the DMA and RE issue
-    netlists only, through their wrappers (Gate-level runs above). The CPE top has not
-    been synthesized for them.
+    The Icarus compile of the netlist was stopped at 13.3 GB, still compiling, because
+    the shared machine had no memory left, and the Verilator build ran out of memory at a
+    limit of 9 GB. Neither was tried with the 20 GB that the check allows. The gate-level
+    runs have passed on the DMA and RE issue netlists only, through their wrappers
+    (Gate-level runs in the verification document). The CPE top has not been synthesized
+    for them.
+19. The K-best clock gate opens for a K-best group at the R inversion's input, 75 to 78
+    cycles in the handset and 273 to 280 in the CPE before the group's parameter
+    broadcast, so the gated domain is clocked with nothing to do for that time (design
+    review finding AR7). Its power has not been estimated.
