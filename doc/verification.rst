@@ -768,6 +768,27 @@ row moves to ``removed.tsv``, draw its replacement from the same kind, for examp
 Commit the table before you run the new rows with ``make mutants MUTANTS_ARGS="--only
 M46 M47"``, then add a killing test, a proof or a waiver for each survivor.
 
+Continuous integration
+----------------------
+
+``bash .ci/run`` runs ``make lint``, ``make elab``, ``make coverage`` with all but three
+cores, ``make mutants``, and ``make formal`` in the background beside them, and prints the
+seconds since its start at every step. One run on a clean clone with an empty HOME, on the
+8-core machine while nothing else ran, passed in 44 minutes 27 seconds against the 30
+minutes aimed at:
+
+==================================== ======== ==========================================
+Step                                 Time     Result
+==================================== ======== ==========================================
+Packages and tool check              4 s
+``make lint``                        37 s     PASS
+``make elab``                        88 s     PASS
+``make coverage`` (5 test jobs)      1,652 s  386 passed, 91.9 % lines, 92.2 % branches,
+                                              152 of 152 required cover points
+``make mutants``                     886 s    31 killed, 6 proved, 1 waived
+``make formal``, in the background   1,430 s  17 tasks PASS, done before the coverage step
+==================================== ======== ==========================================
+
 Coverage
 --------
 

@@ -493,3 +493,7 @@ The test suite passes with these items open. Each has its reason.
     cycles in the handset and 273 to 280 in the CPE before the group's parameter
     broadcast, so the gated domain is clocked with nothing to do for that time (design
     review finding AR7). Its power has not been estimated.
+20. `bash .ci/run` took 44 minutes 27 seconds on this 8-core machine, above the 30
+    minutes aimed at: `make coverage` 27.5 minutes, `make mutants` 15 minutes, and
+    `make formal` 24 minutes beside them (Continuous integration in the verification
+    document).
