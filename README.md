@@ -462,9 +462,9 @@ The test suite passes with these items open. Each has its reason.
     with the packer's group table and the RE issue modeled in the harness, so the
     converters' write order into the reorder buffer and the tags that the detectors deliver
     are checked in simulation only. The context proofs and the packer's formal harnesses are
-    of the handset build. The last `make formal` took 38 minutes while other builds loaded
-    the machine, far above the 12 minutes aimed at for CI, and the job queue proof took
-    about half of it (see Proofs in the verification document for each task's time).
+    of the handset build. `make formal` took 24 minutes in the last CI run, beside the
+    simulations, above the 12 minutes aimed at, and the job queue proof takes about half
+    of it (see Proofs in the verification document for each task's time).
 16. The wide ready, valid and enable nets that the Timing section of the
     microarchitecture document lists are now driven from flops: the R inversion's and the
     selector's input readies, a store enable per unit for the parameter broadcast, the
