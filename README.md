@@ -317,8 +317,8 @@ ran. Memory is the peak resident size of the largest process.
 | `pmd_dma` through `syn/pmd_dma_syn.sv` (52,839 cells with 4 macros) | `test_dma_read`, the 7 of 11 cases that need no internal signal, and `test_dma_write`, all 10 cases | 17 passed | 5.0 min for both builds and runs, 0.96 GB (Verilator 2.3 min and 0.93 GB a build) | `make gate GATE_TOP=pmd_dma_syn` |
 | the same | from X, 1 reset cycle, 200 idle cycles | every control output known | 1 min 34 s, 0.53 GB | `make gate-x GATE_TOP=pmd_dma_syn` |
 | `pmd_re_issue` through `syn/pmd_re_issue_syn.sv` (6,895 cells with 8 macros) | from X, 1 reset cycle, 200 idle cycles | every control output known | 9 s, 0.09 GB | `make gate-x GATE_TOP=pmd_re_issue_syn` |
-| `pmd_top_hs` with `ABC_AREA=1` (2.4 million cells) | `test_top_hs[lmmse_then_kbest16]` | not built (known issue 17): Verilator ran out of memory at a 9 GB limit | 1 min 39 s to 9.4 GB | `make gate` under `prlimit --as` of 9 GB |
-| the same | from X, 1 reset cycle, 200 idle cycles, an APB read and write | not loaded (known issue 17): the Icarus compile ran out of memory at an 8 GB limit, and a second compile was stopped at 13.3 GB, still compiling, when the machine had no memory left | 1 min 54 s to 8.0 GB, 2 min 51 s to 13.3 GB | `make gate-x` under `prlimit --as` of 8 GB and 13 GB |
+| `pmd_top_hs` with `ABC_AREA=1` (2.4 million cells) | `test_top_hs[lmmse_then_kbest16]` | not built (known issue 18): Verilator ran out of memory at a 9 GB limit | 1 min 39 s to 9.4 GB | `make gate` under `prlimit --as` of 9 GB |
+| the same | from X, 1 reset cycle, 200 idle cycles, an APB read and write | not loaded (known issue 18): the Icarus compile ran out of memory at an 8 GB limit, and a second compile was stopped at 13.3 GB, still compiling, when the machine had no memory left | 1 min 54 s to 8.0 GB, 2 min 51 s to 13.3 GB | `make gate-x` under `prlimit --as` of 8 GB and 13 GB |
 
 Each DMA run names the netlist of `make synth SYNTH_TOP=pmd_dma_syn` with these files,
 the DMA files of `rtl/pmd_cpe.f` with the package, the interfaces and the RAM wrapper:
