@@ -80,8 +80,7 @@ module pmd_kbest_gate
   // The remaining source fields are read by units outside the K-best domain
   logic unused_info;
   assign unused_info = ^{info.slot, info.job_id, info.group_index, info.layers, info.modulation,
-      info.job_last, info.malformed,
-      info.bus_error, info.gain, info.clip, info.re_count, info.exponent, info.input_sat_count,
-      info.sigma_zero, info.input_sat};
+      info.job_last, info.malformed, info.bus_error, info.gain, info.clip, info.re_count,
+      info.exponent, info.input_sat_count, info.sigma_zero, info.input_sat};
 
 endmodule
