@@ -32,6 +32,8 @@ module pmd_dma_syn_x_tb
   int unsigned reset_cycles;
   int unsigned cycle = 0;
   int unsigned unknown = 0;
+  string trace_file;
+  int trace = 0;
 
   pmd_dma_syn u_dma (
       .clk               (clk),
@@ -142,6 +144,7 @@ module pmd_dma_syn_x_tb
   // picked by a computed index as 1.
   always @(negedge clk) begin
     #3;
+    if (trace != 0) $fdisplay(trace, "%0t %b %b", $time, rst_n, controls);
     if (rst_n) begin
       cycle++;
       for (int index = 0; index < CONTROLS; index++) begin
@@ -156,6 +159,13 @@ module pmd_dma_syn_x_tb
 
   initial begin
     if (!$value$plusargs("reset_cycles=%d", reset_cycles)) reset_cycles = 1;
+
+    // Leave reset deasserted when no cycles are asked for, to compare how two sets of
+    // cell models carry X through a design that was never reset
+    if (reset_cycles == 0) rst_n = 1'b1;
+
+    // Write every control output in every cycle on request
+    if ($value$plusargs("trace=%s", trace_file)) trace = $fopen(trace_file, "w");
 
     // Hold reset from time zero for reset_cycles rising edges, then idle
     $display("reset_x: rst_n low for %0d cycles", reset_cycles);

@@ -17,6 +17,8 @@ module pmd_re_issue_syn_x_tb
   int unsigned              reset_cycles;
   int unsigned              cycle = 0;
   int unsigned              unknown = 0;
+  string                    trace_file;
+  int                       trace = 0;
 
   pmd_re_issue_syn u_re_issue (
       .clk                  (clk),
@@ -53,6 +55,10 @@ module pmd_re_issue_syn_x_tb
   // Report every control output that is not 0 or 1, 3 ns after each falling edge
   always @(negedge clk) begin
     #3;
+    if (trace != 0) begin
+      $fdisplay(trace, "%0t %b %b %b %b", $time, rst_n, re_valid, abort_issue_end_valid,
+                rebuf_read_pointer);
+    end
     if (rst_n) begin
       cycle++;
       if (re_valid !== 1'b0 && re_valid !== 1'b1) begin
@@ -74,6 +80,13 @@ module pmd_re_issue_syn_x_tb
 
   initial begin
     if (!$value$plusargs("reset_cycles=%d", reset_cycles)) reset_cycles = 1;
+
+    // Leave reset deasserted when no cycles are asked for, to compare how two sets of
+    // cell models carry X through a design that was never reset
+    if (reset_cycles == 0) rst_n = 1'b1;
+
+    // Write every control output in every cycle on request
+    if ($value$plusargs("trace=%s", trace_file)) trace = $fopen(trace_file, "w");
 
     // Hold reset from time zero for reset_cycles rising edges, then idle
     $display("reset_x: rst_n low for %0d cycles", reset_cycles);

@@ -34,6 +34,8 @@ module pmd_top_hs_x_tb
   int unsigned                    cycle = 0;
   int unsigned                    unknown = 0;
   string                          phase = "idle";
+  string                          trace_file;
+  int                             trace = 0;
 
   pmd_top_hs u_top (
       .clk       (clk),
@@ -86,6 +88,10 @@ module pmd_top_hs_x_tb
   always @(negedge clk) begin
     #3;
     if (rst_n) cycle++;
+    if (trace != 0) begin
+      $fdisplay(trace, "%0t %b %b %b %b %b %b %b %b %b %b %h", $time, rst_n, pready, pslverr,
+                ch_tready, re_tready, llr_tvalid, llr_tlast, llr_tuser, irq, prdata, llr_tdata);
+    end
     check_outputs();
   end
 
@@ -117,6 +123,13 @@ module pmd_top_hs_x_tb
     logic [APB_DATA_W-1:0] status;
     logic [APB_DATA_W-1:0] ignored;
     if (!$value$plusargs("reset_cycles=%d", reset_cycles)) reset_cycles = 1;
+
+    // Leave reset deasserted when no cycles are asked for, to compare how two sets of
+    // cell models carry X through a design that was never reset
+    if (reset_cycles == 0) rst_n = 1'b1;
+
+    // Write every output in every cycle on request
+    if ($value$plusargs("trace=%s", trace_file)) trace = $fopen(trace_file, "w");
 
     // Dump the nets between the units on request, to trace an unknown output
     if ($test$plusargs("dump")) begin

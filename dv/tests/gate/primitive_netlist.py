@@ -1,0 +1,355 @@
+#!/usr/bin/env python3
+"""Netlist with primitive cells for Icarus"""
+
+import argparse
+import itertools
+import re
+import sys
+from pathlib import Path
+
+GATES = ("and", "or", "xor", "nand", "nor", "xnor", "not", "buf")
+STATEMENT = re.compile(r"^\s*(\w+)\s*(?:\w+\s*)?\((.*)\)\s*$", re.S)
+INSTANCE = re.compile(r"^\s*(\w+)\s+(\\\S+\s|[^\s(]+)\s*\((.*)$", re.S)
+ATTRIBUTE = re.compile(r"^\s*\(\*.*\*\)\s*$")
+CONNECTION = re.compile(r"\.(\w+)\(\s*(\\\S+\s|[^()]*?)\s*\)")
+VALUES = "01x"
+
+
+class Cell:
+    """Ports and function section of one cell of the flow's models"""
+
+    def __init__(self, name, body):
+        self.name = name
+        header, _, rest = body.partition(";")
+        self.ports = [item.strip() for item in header[header.index("(") + 1 : header.rindex(")")].split(",")]
+        self.outputs, self.inputs = [], []
+        for statement in split_statements(rest):
+            words = statement.split(None, 1)
+            if words[0] in ("output", "input"):
+                target = self.outputs if words[0] == "output" else self.inputs
+                target.extend(item.strip() for item in words[1].split(","))
+        function = body.split("// Function", 1)[1]
+        function = re.split(r"// Timing|\bspecify\b|\bendmodule\b", function)[0]
+        self.instances = []
+        for statement in split_statements(function):
+            if statement.startswith(("wire ", "reg ")):
+                continue
+            match = STATEMENT.match(statement)
+            if not match:
+                raise ValueError(f"{name}: cannot read '{statement}'")
+            terminals = [self.source(item.strip()) for item in match.group(2).split(",")]
+            self.instances.append((match.group(1), terminals))
+        self.combinational = all(kind in GATES for kind, _ in self.instances)
+
+        # A combinational cell with one output and some input becomes one UDP
+        self.udp = self.combinational and len(self.outputs) == 1 and bool(self.inputs)
+
+    def source(self, net):
+        # Without timing checks the delayed nets are the ports themselves, and the
+        # notifier never toggles, so it stays X as in the flow's model.
+        if net.startswith("delayed_") and net[len("delayed_") :] in self.inputs:
+            return net[len("delayed_") :]
+        return "1'bx" if net == "notifier" else net
+
+    def evaluate(self, values):
+        """Output of a combinational cell for inputs in 0, 1 and x"""
+        nets = dict(zip(self.inputs, values))
+        nets.update({"1'b0": "0", "1'b1": "1"})
+        pending = list(self.instances)
+        while pending:
+            waiting = []
+            for kind, terminals in pending:
+                operands = [nets.get(net) for net in terminals[1:]]
+                if None in operands:
+                    waiting.append((kind, terminals))
+                else:
+                    nets[terminals[0]] = gate(kind, operands)
+            if len(waiting) == len(pending):
+                raise ValueError(f"{self.name}: loop or undriven net")
+            pending = waiting
+        return nets[self.outputs[0]]
+
+
+def escaped(net):
+    """A net name, ended by a space where it is an escaped identifier"""
+    net = net.strip()
+    return net + " " if net.startswith("\\") else net
+
+
+def split_statements(text):
+    text = re.sub(r"//[^\n]*", "", text)
+    return [part.strip() for part in text.split(";") if part.strip()]
+
+
+def gate(kind, operands):
+    """Verilog gate primitive over 0, 1 and x"""
+    base = kind[1:] if kind in ("nand", "nor", "xnor") else kind
+    if base in ("buf", "not"):
+        value = operands[0]
+    elif base == "and":
+        value = "0" if "0" in operands else "x" if "x" in operands else "1"
+    elif base == "or":
+        value = "1" if "1" in operands else "x" if "x" in operands else "0"
+    else:
+        value = "x" if "x" in operands else str(operands.count("1") % 2)
+    if kind in ("not", "nand", "nor", "xnor") and value != "x":
+        value = "1" if value == "0" else "0"
+    return value
+
+
+def table_rows(cell):
+    """Rows of a combinational UDP, widened with ? where the output does not depend on an input"""
+    outputs = {}
+    for values in itertools.product(VALUES, repeat=len(cell.inputs)):
+        outputs[values] = cell.evaluate(values)
+    rows = set()
+    for values, output in outputs.items():
+        if output == "x":
+            continue
+        row = list(values)
+        for position in range(len(row)):
+            trial = row[:position] + ["?"] + row[position + 1 :]
+            covered = itertools.product(*[VALUES if item == "?" else item for item in trial])
+            if all(outputs[combination] == output for combination in covered):
+                row = trial
+        rows.add((" ".join(row), output))
+    return sorted(rows)
+
+
+def primitive_name(cell):
+    return f"{cell.name}_udp"
+
+
+def write_cells(path, cells, used, primitives):
+    with path.open("w") as handle:
+        handle.write("// Generated by dv/tests/gate/primitive_netlist.py from the flow's ASAP7 cell\n")
+        handle.write("// models. Do not edit.\n\n")
+        # Guard the flow's own UDPs as its files do, so that both can be compiled together
+        for name in sorted(primitives):
+            handle.write(f"`ifndef _udp_def_{name}_\n`define _udp_def_{name}_\n")
+            handle.write(primitives[name] + "\n`endif\n\n")
+        for name in sorted(used):
+            cell = cells[name]
+            if not cell.udp:
+                continue
+            rows = table_rows(cell)
+            handle.write(f"primitive {primitive_name(cell)} ({', '.join(cell.outputs + cell.inputs)});\n")
+            handle.write(f"  output {cell.outputs[0]};\n  input {', '.join(cell.inputs)};\n  table\n")
+            for inputs, output in rows:
+                handle.write(f"    {inputs} : {output};\n")
+            handle.write("  endtable\nendprimitive\n\n")
+
+
+def rewrite_instance(cell, instance, connections, counter):
+    """Primitive statements that stand for one cell instance"""
+    missing = set(cell.ports) - set(connections)
+    if missing:
+        raise ValueError(f"{instance}: {cell.name} without {', '.join(sorted(missing))}")
+    if cell.udp:
+        terminals = [connections[port] for port in cell.outputs + cell.inputs]
+        return [f"  {primitive_name(cell)} ({', '.join(terminals)});\n"]
+    if not cell.inputs:
+        return [f"  assign {connections[cell.outputs[0]]} = {cell.evaluate(())};\n"]
+
+    # Inline the cell's own gates and UDPs, with its internal nets renamed. A UDP
+    # drives an output port straight, as no UDP drives Z, and a UDP whose notifier
+    # is held X becomes its variant without that input.
+    direct = {}
+    for kind, terminals in cell.instances:
+        if kind == "buf" and terminals[0] in cell.outputs:
+            drivers = [item for item in cell.instances if item[1][0] == terminals[1]]
+            if drivers and drivers[0][0] not in GATES:
+                direct[terminals[1]] = terminals[0]
+    internal = {}
+    lines = []
+    for kind, terminals in cell.instances:
+        if kind == "buf" and terminals[1] in direct:
+            continue
+        if kind not in GATES and "1'bx" in terminals[1:]:
+            position = terminals.index("1'bx", 1)
+            kind = quiet_name(kind, position - 1)
+            terminals = terminals[:position] + terminals[position + 1 :]
+        names = []
+        for net in terminals:
+            net = direct.get(net, net)
+            if net in connections:
+                names.append(connections[net])
+            elif re.fullmatch(r"1'b[01x]", net):
+                names.append(net)
+            else:
+                if net not in internal:
+                    internal[net] = f"_cell{counter}_{net}"
+                    lines.append(f"  wire {internal[net]};\n")
+                names.append(internal[net])
+        lines.append(f"  {kind} ({', '.join(names)});\n")
+    return lines
+
+
+def quiet_name(primitive, position):
+    return f"{primitive}_quiet{position}"
+
+
+def quiet_primitive(text, position):
+    """A sequential UDP without the input at position, for that input held at X"""
+    header, body = text.split(";", 1)
+    name, ports = re.match(r"primitive\s+(\w+)\s*\((.*)\)", header, re.S).groups()
+    ports = [item.strip() for item in ports.split(",")]
+    removed = ports.pop(position + 1)
+    lines = [f"primitive {quiet_name(name, position)} ({', '.join(ports)});"]
+    table = False
+    for line in body.splitlines():
+        stripped = line.strip()
+        if stripped == "table":
+            table = True
+        elif stripped == "endtable":
+            table = False
+        elif table and stripped:
+            fields, rest = stripped.split(":", 1)
+            tokens = re.findall(r"\([01xX?bB]{2}\)|[01xX?bBrRfFpPnN*]", fields)
+            # Keep the rows that an input at X matches, which are those with ? or x there
+            if tokens[position] not in ("?", "x", "X"):
+                continue
+            del tokens[position]
+            line = f"\t\t{' '.join(tokens)} :{rest}"
+        elif re.match(r"\s*input\b", line):
+            inputs = [item.strip() for item in stripped[len("input") :].rstrip(";").split(",")]
+            inputs.remove(removed)
+            line = f"\tinput {', '.join(inputs)};"
+        lines.append(line)
+    return "\n".join(lines)
+
+
+def rewrite_netlist(source, target, cells):
+    used = set()
+    counter = 0
+    with open(source) as reader, open(target, "w") as writer:
+        writer.write("// Generated by dv/tests/gate/primitive_netlist.py. Do not edit.\n")
+        lines = iter(reader)
+        for line in lines:
+            # Drop the attributes, which Icarus keeps on every object
+            if ATTRIBUTE.match(line):
+                continue
+            match = INSTANCE.match(line)
+            if not match or match.group(1) not in cells:
+                writer.write(line)
+                continue
+            # Read the connections up to the end of the statement, which Yosys puts on a
+            # line of its own and OpenROAD after the last connection
+            cell = cells[match.group(1)]
+            statement = match.group(3)
+            while not statement.rstrip().endswith(");"):
+                item = next(lines, None)
+                if item is None:
+                    raise ValueError(f"{match.group(2)}: the netlist ends inside the instance")
+                statement += item
+            body = statement.rstrip()[: -len(");")]
+            connections = {port: escaped(net) for port, net in CONNECTION.findall(body)}
+            leftover = CONNECTION.sub("", body).replace(",", "").strip()
+            if leftover:
+                raise ValueError(f"{match.group(2)}: cannot read '{leftover}'")
+            used.add(cell.name)
+            counter += 1
+            writer.writelines(rewrite_instance(cell, match.group(2), connections, counter))
+    return used, counter
+
+
+def write_check(path, cells, used, steps):
+    """Testbench that compares every used cell with the flow's model for 0, 1, X and Z inputs"""
+    declarations, stimulus, wrappers = [], [], []
+    for number, name in enumerate(sorted(used)):
+        cell = cells[name]
+        prefix = f"c{number}"
+        inputs = [f"{prefix}_{port}" for port in cell.inputs]
+        flow = [f"{prefix}_{port}_flow" for port in cell.outputs]
+        mine = [f"{prefix}_{port}_primitive" for port in cell.outputs]
+        if inputs:
+            declarations.append(f"  reg {', '.join(inputs)};")
+        declarations.append(f"  wire {', '.join(flow + mine)};")
+        ports = ", ".join(f".{port}({net})" for port, net in zip(cell.inputs + cell.outputs, inputs + flow))
+        declarations.append(f"  {name} {prefix}_flow ({ports});")
+        if cell.udp:
+            declarations.append(f"  {primitive_name(cell)} {prefix}_primitive ({', '.join(mine + inputs)});")
+        else:
+            wrapper = f"{name}_inline"
+            body = rewrite_instance(cell, wrapper, {port: port for port in cell.ports}, 0)
+            wrappers.append(f"module {wrapper} ({', '.join(cell.ports)});\n"
+                            f"  output {', '.join(cell.outputs)};\n"
+                            + (f"  input {', '.join(cell.inputs)};\n" if cell.inputs else "")
+                            + "".join(body) + "endmodule\n")
+            ports = ", ".join(f".{port}({net})" for port, net in zip(cell.inputs + cell.outputs, inputs + mine))
+            declarations.append(f"  {wrapper} {prefix}_primitive ({ports});")
+        compare = " || ".join(f"{a} !== {b}" for a, b in zip(flow, mine))
+        shown = [", ".join(group) or "1'b0" for group in (inputs, flow, mine)]
+        report = (f"        if ({compare}) begin\n"
+                  f'          $display("cell_check: {name} differs, inputs %b, flow %b, primitive %b",'
+                  f" {{{shown[0]}}}, {{{shown[1]}}}, {{{shown[2]}}});\n"
+                  "          errors++;\n        end\n        checked++;")
+        if cell.combinational:
+            # Every combination of the four values on the inputs
+            stimulus.append(f"    for (code = 0; code < {4 ** len(cell.inputs)}; code++) begin")
+            for position, net in enumerate(inputs):
+                stimulus.append(f"      {net} = level(code / {4 ** position} % 4);")
+            stimulus.append(f"      #1;\n{report}\n    end")
+        else:
+            # Random four-value sequences, which also give X and Z clock edges
+            stimulus.append(f"    for (code = 0; code < {steps}; code++) begin")
+            for net in inputs:
+                stimulus.append(f"      if ($random(seed) & 1) {net} = level($unsigned($random(seed)) % 4);")
+            stimulus.append(f"      #1;\n{report}\n    end")
+    with path.open("w") as handle:
+        handle.write("// Generated by dv/tests/gate/primitive_netlist.py. Do not edit.\n\n`timescale 1ns / 1ps\n\n")
+        handle.write("\n".join(wrappers) + "\nmodule pmd_cell_check;\n\n  int code;\n  int seed = 1;\n  int errors = 0;\n  int checked = 0;\n")
+        handle.write("\n".join(declarations) + "\n\n")
+        handle.write("  function automatic logic level(input int digit);\n"
+                     "    return digit == 0 ? 1'b0 : digit == 1 ? 1'b1 : digit == 2 ? 1'bx : 1'bz;\n  endfunction\n\n")
+        handle.write("  initial begin\n" + "\n".join(stimulus) + "\n")
+        handle.write(f'    $display("cell_check: {len(used)} cell types, %0d input steps, %0d differences", checked, errors);\n')
+        handle.write('    if (errors != 0) $fatal(1, "cell_check: FAIL");\n    $display("cell_check: PASS");\n    $finish;\n  end\n\nendmodule\n')
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--netlist", type=Path, required=True)
+    parser.add_argument("--output", type=Path, required=True, help="rewritten netlist")
+    parser.add_argument("--cells", type=Path, required=True, help="primitives of the cells")
+    parser.add_argument("--check", type=Path, help="testbench comparing the used cells with the flow's")
+    parser.add_argument("--steps", type=int, default=20000, help="random steps for each sequential cell")
+    parser.add_argument("models", type=Path, nargs="+", help="the flow's cell Verilog")
+    arguments = parser.parse_args()
+
+    # Read the flow's cells and their UDPs
+    cells = {}
+    primitives = {}
+    for path in arguments.models:
+        text = path.read_text()
+        for match in re.finditer(r"^primitive\s+(\w+)\b.*?^endprimitive\b", text, re.S | re.M):
+            primitives.setdefault(match.group(1), match.group(0))
+        for match in re.finditer(r"^module\s+(\w+)(.*?)^endmodule", text, re.S | re.M):
+            if "// Function" in match.group(2):
+                cells[match.group(1)] = Cell(match.group(1), match.group(2))
+    if not cells:
+        sys.exit("primitive_netlist: no cell found in the models")
+
+    # Rewrite the netlist, then write the primitives it uses
+    print(f"primitive_netlist: rewriting {arguments.netlist}", flush=True)
+    used, count = rewrite_netlist(arguments.netlist, arguments.output, cells)
+    needed = {}
+    for name in used:
+        for kind, terminals in cells[name].instances:
+            if kind in GATES:
+                continue
+            if kind not in primitives:
+                sys.exit(f"primitive_netlist: no definition of {kind}")
+            if "1'bx" in terminals[1:]:
+                position = terminals.index("1'bx", 1) - 1
+                needed[quiet_name(kind, position)] = quiet_primitive(primitives[kind], position)
+            else:
+                needed[kind] = primitives[kind]
+    write_cells(arguments.cells, cells, used, needed)
+    if arguments.check:
+        write_check(arguments.check, cells, used, arguments.steps)
+    print(f"primitive_netlist: {count} cell instances of {len(used)} cell types rewritten")
+
+
+if __name__ == "__main__":
+    main()
