@@ -14,6 +14,7 @@ cover
 prove: mode prove
 prove: depth 4
 cover: mode cover
+cover: vcd_sim on
 cover: depth 24
 
 [engines]

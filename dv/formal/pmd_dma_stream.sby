@@ -16,6 +16,7 @@ re: depth 8
 ch: mode prove
 ch: depth 8
 cover: mode cover
+cover: vcd_sim on
 cover: depth 24
 
 [engines]

@@ -1,5 +1,5 @@
 # Write engine pmd_dma_write whole, with its own four entries and 64-word
-# buffer: k-induction, depth 3. The LLR stream keeps each group's slot and
+# buffer: k-induction, depth 2. The LLR stream keeps each group's slot and
 # index and holds a beat until it is taken, sends beats only for slots started
 # since the last reset, the core reports each status beat in the next cycle,
 # descriptors put the LLR buffer on a beat, and the slave answers a burst only
@@ -18,10 +18,11 @@ cover
 
 [options]
 prove: mode prove
-prove: depth 3
+prove: depth 2
 axi: mode prove
-axi: depth 3
+axi: depth 2
 cover: mode cover
+cover: vcd_sim on
 cover: depth 30
 
 [engines]

@@ -239,6 +239,7 @@ module pmd_dma_write_props
       pulsed += (GROUP_W + 1)'(u_write.u_track.valid[k] && u_write.u_track.status_seen[k]);
     end
     entry_ok &= u_write.u_track.alloc_pointer == GROUP_W'(u_write.u_track.retire_pointer + live);
+    entry_ok &= !(retiring && u_write.u_track.valid[first]);
     entry_ok &= u_write.u_dma_write_checker.order_count == (ORDER_W + 1)'(live + retiring);
     entry_ok &= u_write.u_dma_write_checker.taken_count == (ORDER_W + 1)'(taken + retiring);
     entry_ok &= u_write.u_dma_write_checker.pulsed_count == (ORDER_W + 1)'(pulsed + retiring);

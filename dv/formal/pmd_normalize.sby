@@ -13,6 +13,7 @@ cover
 prove: mode prove
 prove: depth 2
 cover: mode cover
+cover: vcd_sim on
 cover: depth 72
 
 [engines]

@@ -14,6 +14,7 @@ cover
 prove: mode prove
 prove: depth 2
 cover: mode cover
+cover: vcd_sim on
 cover: depth 12
 
 [engines]

@@ -1,5 +1,5 @@
 # RE order and group completeness of pmd_pack_drain in the handset build:
-# k-induction, depth 4. The drain runs at its own sizes (32 contexts, a
+# k-induction, depth 2. The drain runs at its own sizes (32 contexts, a
 # 64-entry reorder buffer, groups of 1 to 48 REs of 1 to 24 bytes). The rest
 # of the packer and the RE issue are modeled in the harness, each with at
 # least the behaviour of the real unit. The group table is written at
@@ -18,6 +18,9 @@
 # converters and detectors only decide when an entry is written, which is free
 # here. The bytes of a group depend only on its RE count and RE size, so the
 # LLR values and the status word fields are free.
+#
+# The harness's context arrays are mapped to flops, because bitwuzla took
+# half as long again on the induction with them as SMT arrays.
 
 [tasks]
 prove
@@ -25,8 +28,9 @@ cover
 
 [options]
 prove: mode prove
-prove: depth 4
+prove: depth 2
 cover: mode cover
+cover: vcd_sim on
 cover: depth 16
 
 [engines]
@@ -35,6 +39,7 @@ smtbmc bitwuzla
 [script]
 read_slang --top pmd_pack_order_props pmd_pkg.sv pmd_axis_if.sv pmd_status_if.sv pmd_release_if.sv pmd_pack_drain.sv pmd_pack_order_props.sv
 prep -top pmd_pack_order_props
+memory_map
 
 [files]
 ../../rtl/pmd_pkg.sv

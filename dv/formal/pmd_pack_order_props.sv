@@ -513,6 +513,7 @@ module pmd_pack_order_props
       lemma_drain &= fetched == group_takes + RE_COUNT_W'(u_drain.fetch_flight) +
           RE_COUNT_W'(u_drain.pending_valid);
       lemma_drain &= group_takes == ctx_re_count[drain_ctx] - u_drain.append_left;
+      lemma_drain &= !(u_drain.fetch_flight && u_drain.pending_valid);
       lemma_drain &= !u_drain.fetch_flight || u_drain.flight_zero == u_drain.group_zero;
       lemma_drain &= !u_drain.pending_valid || u_drain.pending_zero == u_drain.group_zero;
       lemma_drain &= read_enable == (u_drain.fetch_flight && !u_drain.flight_zero);
