@@ -6,6 +6,8 @@ SHELL := bash
 .DEFAULT_GOAL := all
 
 PYTHON ?= python3
+empty :=
+space := $(empty) $(empty)
 BUILD_DIR := build
 SHIPPED_LISTS := rtl/pmd_hs.f rtl/pmd_cpe.f
 LINT_WAIVERS := rtl/lint_waivers.vlt
@@ -68,7 +70,7 @@ FLOW_MAKE = $(MAKE) --no-print-directory -C $(FLOW_HOME) \
 	WORK_HOME=$(abspath $(BUILD_DIR)/syn/$(SYNTH_NAME))
 FLOW_REPORTS = $(BUILD_DIR)/syn/$(SYNTH_NAME)/reports/asap7/$(SYNTH_TOP)/base
 
-.PHONY: all lint elab test coverage formal mutants accuracy synth unit-bits pnr gate gate-x format format-check
+.PHONY: all lint elab test coverage formal mutants accuracy synth synth-timing fanout unit-bits pnr gate gate-x format format-check
 
 all: lint elab test
 
@@ -167,12 +169,20 @@ elab:
 	fi
 	echo "elab: PASS"
 
-# Test files run side by side; the tests of one file share its Verilator build
+# Build every simulation model first, one per worker, then deal the tests out
+# one at a time. Runs of one model share its build, so the cases of one file
+# spread over the workers. A failed build fails again, with its log, in the
+# test pass.
 TEST_JOBS ?= 4
+TEST_DIST = -n $(TEST_JOBS) --dist load --maxschedchunk 1
 
 test:
 	@$(shell_helpers)
-	run $(PYTHON) -m pytest -n $(TEST_JOBS) --dist loadfile
+	echo "test: building the simulation models, $(TEST_JOBS) at a time"
+	run env PMD_BUILD_ONLY=1 $(PYTHON) -m pytest $(TEST_DIST) -q -o addopts=--strict-markers --durations=20 \
+	  || echo "test: a model did not build"
+	echo "test: running the tests"
+	run $(PYTHON) -m pytest $(TEST_DIST) --durations=20
 
 # Rerun the tests with coverage, then merge and annotate. Line and branch
 # totals count rtl/ only. Cover points come from the checkers, and each
@@ -222,43 +232,81 @@ coverage:
 	fi
 	echo "coverage: PASS"
 
-# Run every proof; anything but PASS fails. sby runs in dv/formal, so the
-# [files] paths of a proof are relative to that folder.
+# Run every task of every proof; anything but PASS fails. The tasks share one
+# make job server, in which each Yosys or solver process of sby takes a job,
+# so at most FORMAL_JOBS of them run at once. FORMAL_FIRST names the longest
+# tasks, which start first so that the short ones fill in beside them. sby
+# runs in dv/formal, so the [files] paths of a proof are relative to that
+# folder. FORMAL_PROOFS selects proof files, e.g. dv/formal/pmd_pack.sby.
+FORMAL_JOBS ?= 3
+FORMAL_PROOFS ?= $(sort $(wildcard dv/formal/*.sby))
+FORMAL_FIRST := pmd_dma_write.prove pmd_dma_write.cover pmd_pack_order.prove \
+	pmd_dma_read.cover pmd_job_queue.cpe pmd_job_queue.handset
+FORMAL_WORK = $(abspath $(BUILD_DIR)/formal)
+
 formal:
 	@$(shell_helpers)
-	shopt -s nullglob
-	proofs=(dv/formal/*.sby)
+	proofs=($(FORMAL_PROOFS))
 	if (( $${#proofs[@]} == 0 )); then
-	  echo "formal: FAIL, no dv/formal/*.sby found"
+	  echo "formal: FAIL, no proof file found"
 	  exit 1
 	fi
-	work=$(abspath $(BUILD_DIR)/formal)
-	mkdir -p "$$work"
-	failed=()
+	mkdir -p $(FORMAL_WORK)
+
+	# List each proof's tasks, as proof.task, or the proof alone without tasks
+	tasks=()
 	for proof in "$${proofs[@]}"; do
 	  name=$$(basename "$$proof" .sby)
-	  rm -rf "$$work/$$name" "$$work/$${name}"_*
-	  (cd dv/formal && run sby -f -j 2 --prefix "$$work/$$name" "$$name.sby") || true
-	  statuses=()
-	  for status in "$$work/$$name"/status "$$work/$${name}"_*/status; do
-	    [[ -f "$$status" ]] && statuses+=("$$status")
-	  done
-	  if (( $${#statuses[@]} == 0 )); then
-	    echo "formal: $$name FAIL, no status written"
-	    failed+=("$$name")
+	  listed=$$(cd dv/formal && sby --dumptasks "$$name.sby")
+	  if [[ -z "$$listed" ]]; then
+	    tasks+=("$$name")
 	  fi
-	  for status in "$${statuses[@]}"; do
-	    task=$$(basename "$$(dirname "$$status")")
-	    result=$$(cut -d' ' -f1 "$$status")
-	    echo "formal: $$task $$result"
-	    [[ "$$result" == PASS ]] || failed+=("$$task")
+	  for task in $$listed; do
+	    tasks+=("$$name.$$task")
 	  done
 	done
+
+	# Start the long tasks first
+	ordered=()
+	for task in $(FORMAL_FIRST); do
+	  [[ " $${tasks[*]} " == *" $$task "* ]] && ordered+=("$$task")
+	done
+	for task in "$${tasks[@]}"; do
+	  [[ " $${ordered[*]} " == *" $$task "* ]] || ordered+=("$$task")
+	done
+	echo "formal: $${#ordered[@]} tasks of $${#proofs[@]} proof files, $(FORMAL_JOBS) jobs"
+	started=$$SECONDS
+	run $(MAKE) --no-print-directory -k -j $(FORMAL_JOBS) "$${ordered[@]/#/formal-task/}" || true
+
+	# Read every task's status and time
+	failed=()
+	for task in "$${ordered[@]}"; do
+	  folder=$(FORMAL_WORK)/$${task/./_}
+	  if [[ ! -f "$$folder/status" ]]; then
+	    echo "formal: $${task/./_} FAIL, no status written"
+	    failed+=("$${task/./_}")
+	    continue
+	  fi
+	  result=$$(cut -d' ' -f1 "$$folder/status")
+	  elapsed=$$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\)).*/\1/p' "$$folder/logfile.txt" | tail -n 1)
+	  echo "formal: $${task/./_} $$result $${elapsed:-?} s"
+	  [[ "$$result" == PASS ]] || failed+=("$${task/./_}")
+	done
+	echo "formal: $$((SECONDS - started)) s in all"
 	if (( $${#failed[@]} )); then
 	  echo "formal: FAIL in $${failed[*]}"
 	  exit 1
 	fi
-	echo "formal: PASS, $${#proofs[@]} proof files"
+	echo "formal: PASS, $${#ordered[@]} tasks"
+
+# One task of a proof, as proof.task. The + hands the job server to sby.
+formal-task/%:
+	+@$(shell_helpers)
+	proof=$(basename $*)
+	task=$(patsubst .%,%,$(suffix $*))
+	folder=$(FORMAL_WORK)/$${proof}$${task:+_$$task}
+	cd dv/formal
+	run sby -f -d "$$folder" "$$proof.sby" $$task || true
 
 # MUTANTS_ARGS passes options to the runner, e.g. "--jobs 4" or "--only M01 M07"
 MUTANTS_ARGS ?=
@@ -308,17 +356,43 @@ if [[ -z "$${FLOW_HOME:-}" || ! -f "$${FLOW_HOME}/Makefile" ]]; then
 fi
 endef
 
+# Time the synthesized netlist, with the report in $(1).txt of the build folder
+define synth_timing
+run $(FLOW_MAKE) VERILOG_FILES="$$sources" run \
+  RUN_SCRIPT=$(abspath syn/report_timing.tcl) RUN_LOG_NAME_STEM=pmd_$(1) \
+  PMD_STAGE_DB=1_synth.odb PMD_STAGE_SDC=1_synth.sdc \
+  | tee $(BUILD_DIR)/syn/$(SYNTH_NAME)/$(1).txt | grep '^pmd_timing:'
+endef
+
 synth:
 	@$(shell_helpers)
 	$(check_flow)
 	$(synth_sources)
 	run $(FLOW_MAKE) VERILOG_FILES="$$sources" synth
-	run $(FLOW_MAKE) VERILOG_FILES="$$sources" run \
-	  RUN_SCRIPT=$(abspath syn/report_timing.tcl) RUN_LOG_NAME_STEM=pmd_synth_timing \
-	  PMD_STAGE_DB=1_synth.odb PMD_STAGE_SDC=1_synth.sdc \
-	  | tee $(BUILD_DIR)/syn/$(SYNTH_NAME)/synth_timing.txt | grep '^pmd_timing:'
+	$(call synth_timing,synth_timing)
 	run $(PYTHON) syn/unit_area.py $(FLOW_REPORTS)/synth_stat.txt $(SYNTH_TOP) \
 	  | tee $(BUILD_DIR)/syn/$(SYNTH_NAME)/unit_area.txt
+	$(MAKE) --no-print-directory fanout
+
+# Time a finished synthesis again, for example the fast corner alone of a
+# top whose run could time only the slow one (CORNERS=BC)
+synth-timing:
+	@$(shell_helpers)
+	$(check_flow)
+	$(synth_sources)
+	$(call synth_timing,synth_timing_$(subst $(space),_,$(CORNERS)))
+
+# Nets with the most loads in the synthesized netlist, through buffers and
+# across the kept hierarchy
+fanout:
+	@$(shell_helpers)
+	$(check_flow)
+	netlist=$(firstword $(wildcard $(addprefix $(BUILD_DIR)/syn/$(SYNTH_NAME)/results/asap7/$(SYNTH_TOP)/base/,1_synth.v 1_2_yosys.v)))
+	[[ -n "$$netlist" ]] || { echo "fanout: FAIL, no netlist of $(SYNTH_TOP); run make synth SYNTH_TOP=$(SYNTH_TOP)"; exit 1; }
+	libraries=$(FLOW_HOME)/platforms/asap7/lib/NLDM
+	run $(PYTHON) syn/fanout.py "$$netlist" $(SYNTH_TOP) \
+	  --liberty $$libraries/asap7sc7p5t_*_RVT_SS_*.lib* $$libraries/fake*.lib \
+	  | tee $(BUILD_DIR)/syn/$(SYNTH_NAME)/fanout.txt
 
 # Flop, array, adder and multiplier bits per unit from the flow's elaborated
 # netlist, in minutes where a full synthesis takes hours
@@ -361,6 +435,8 @@ pnr:
 GATE_TOP ?= pmd_top_hs
 GATE_NETLIST ?= $(firstword $(wildcard $(addprefix $(BUILD_DIR)/syn/$(GATE_TOP)/results/asap7/$(GATE_TOP)/base/,1_synth.v 1_2_yosys.v)))
 GATE_RESET_CYCLES ?= 1
+GATE_JOBS ?= 3
+GATE_CELLS_AT_ONCE ?= 150000
 GATE_CELLS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 
 define check_netlist
@@ -374,19 +450,62 @@ endef
 gate:
 	@$(shell_helpers)
 	$(check_netlist)
-	run env PMD_GATE_NETLIST=$(abspath $(GATE_NETLIST)) $(PYTHON) -m pytest -p no:cacheprovider -s \
+	run env PMD_GATE_NETLIST=$(abspath $(GATE_NETLIST)) PMD_GATE_JOBS=$(GATE_JOBS) PMD_GATE_CELLS=$(GATE_CELLS_AT_ONCE) \
+	  $(PYTHON) -m pytest -p no:cacheprovider -s \
 	  dv/tests/gate/gate_tests.py -k "test_$(GATE_TOP)"
+
+# GATE_X_MODELS names the cell models of make gate-x. With "flow primitive"
+# the netlist runs under both and their output traces are compared.
+GATE_X_MODELS ?= primitive
+GATE_TIME := /usr/bin/time -f "gate-x: %e s, peak resident %M kB"
 
 gate-x:
 	@$(shell_helpers)
 	$(check_netlist)
 	bench=dv/tests/gate/$(GATE_TOP)_x_tb.sv
 	[[ -f "$$bench" ]] || { echo "gate-x: FAIL, no testbench $$bench"; exit 1; }
-	[[ -n "$(wildcard $(GATE_CELLS)/asap7sc7p5t_*.v)" ]] || { echo "gate-x: FAIL, no ASAP7 cell models under FLOW_HOME"; exit 1; }
+	cells=($(wildcard $(GATE_CELLS)/asap7sc7p5t_*.v))
+	(( $${#cells[@]} )) || { echo "gate-x: FAIL, no ASAP7 cell models under FLOW_HOME"; exit 1; }
+	[[ -x /usr/bin/time ]] || { echo "gate-x: FAIL, /usr/bin/time is needed for the time and memory report"; exit 1; }
 	work=$(BUILD_DIR)/gate_x/$(GATE_TOP)
-	mkdir -p "$$work"
-	run iverilog -g2012 -o "$$work/sim.vvp" -s $(GATE_TOP)_x_tb rtl/pmd_pkg.sv $(GATE_NETLIST) \
-	  $(wildcard $(GATE_CELLS)/asap7sc7p5t_*.v) -f $(MACRO_LIST) "$$bench"
-	run vvp -n "$$work/sim.vvp" +reset_cycles=$(GATE_RESET_CYCLES) | tee "$$work/run.log"
-	grep -q "^reset_x: PASS" "$$work/run.log" || { echo "gate-x: FAIL"; exit 1; }
+	failed=()
+	for models in $(GATE_X_MODELS); do
+	  mkdir -p "$$work/$$models"
+	  rm -f "$$work/$$models/sim.vvp" "$$work/$$models/run.log" "$$work/$$models/trace.txt"
+	  echo "gate-x: $$models cell models"
+	  case "$$models" in
+	    flow)
+	      sources=($(GATE_NETLIST) "$${cells[@]}")
+	      ;;
+	    primitive)
+	      run $(GATE_TIME) $(PYTHON) dv/tests/gate/primitive_netlist.py --netlist $(GATE_NETLIST) \
+	        --output "$$work/primitive/netlist.v" --cells "$$work/primitive/cells.v" \
+	        --check "$$work/primitive/cell_check.v" "$${cells[@]}"
+	      run iverilog -g2012 -o "$$work/primitive/cell_check.vvp" -s pmd_cell_check "$${cells[@]}" \
+	        "$$work/primitive/cells.v" "$$work/primitive/cell_check.v" 2>&1 | { grep -v "sorry: ifnone" || true; }
+	      run vvp -n "$$work/primitive/cell_check.vvp" | tee "$$work/primitive/cell_check.log" || true
+	      grep -q "^cell_check: PASS" "$$work/primitive/cell_check.log" || { echo "gate-x: FAIL in the cell check"; exit 1; }
+	      sources=("$$work/primitive/netlist.v" "$$work/primitive/cells.v")
+	      ;;
+	    *)
+	      echo "gate-x: FAIL, GATE_X_MODELS takes primitive and flow, not $$models"
+	      exit 1
+	      ;;
+	  esac
+	  # Drop the notes on the flow's specify blocks, which Icarus does not run without -gspecify
+	  run $(GATE_TIME) iverilog -g2012 -o "$$work/$$models/sim.vvp" -s $(GATE_TOP)_x_tb rtl/pmd_pkg.sv \
+	    "$${sources[@]}" -f $(MACRO_LIST) "$$bench" 2>&1 | { grep -v "sorry: ifnone" || true; }
+	  [[ -f "$$work/$$models/sim.vvp" ]] || { echo "gate-x: FAIL, the $$models compile wrote no simulation"; exit 1; }
+	  run $(GATE_TIME) vvp -n "$$work/$$models/sim.vvp" +reset_cycles=$(GATE_RESET_CYCLES) \
+	    +trace="$$work/$$models/trace.txt" 2>&1 | tee "$$work/$$models/run.log" || true
+	  grep -q "^reset_x: PASS" "$$work/$$models/run.log" || failed+=("$$models")
+	done
+	if [[ "$(GATE_X_MODELS)" == *flow* && "$(GATE_X_MODELS)" == *primitive* ]]; then
+	  run cmp "$$work/flow/trace.txt" "$$work/primitive/trace.txt" || { echo "gate-x: FAIL, the traces differ"; exit 1; }
+	  echo "gate-x: flow and primitive traces equal, $$(wc -l < "$$work/flow/trace.txt") cycles"
+	fi
+	if (( $${#failed[@]} )); then
+	  echo "gate-x: FAIL under the $${failed[*]} cell models, see run.log in $$work"
+	  exit 1
+	fi
 	echo "gate-x: PASS"

@@ -25,8 +25,9 @@ ROWS_REQUIRED = 30
 MAX_WAIVERS = 2
 MAX_JOBS = 6
 TEST_SECONDS = 900
-PROOF_SECONDS = 600
-PROOF_JOBS = 2
+PROOF_SECONDS = 1800
+PROOF_JOBS = 4
+SLOW_TESTS = ("dv/tests/unit/test_kbest.py", "dv/tests/unit/test_qrd.py")
 
 # Lines of a pytest log that show a simulation ran and a check failed
 KILL_MARKS = ("cocotb tests failed", "stopped:", "stopped early", "DID NOT RAISE")
@@ -100,7 +101,11 @@ def run_limited(command, cwd, seconds, log):
 def test_environment():
     env = dict(os.environ)
     env.pop("PMD_COVERAGE", None)
+    env.pop("PMD_BUILD_ONLY", None)
     env.pop("PYTEST_ADDOPTS", None)
+
+    # Share the compiler cache of the main tree between the copies
+    env.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
     return env
 
 
@@ -303,9 +308,11 @@ def main():
     started = time.monotonic()
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        # Start the rows that end in a proof or a waiver first, because they take longest
-        ordered = sorted(rows, key=lambda row: not ((PROOFS / f"{row['id']}.eqy").exists()
-                                                     or row["id"] in waivers))
+        # Start the rows that end in a proof or a waiver first, because they take longest,
+        # then those of the slowest benches, so that none of them is left to the end
+        ordered = sorted(rows, key=lambda row: (not ((PROOFS / f"{row['id']}.eqy").exists()
+                                                      or row["id"] in waivers),
+                                                 row["test"] not in SLOW_TESTS))
         futures = [pool.submit(run_row, row, plans, controls, row["id"] in waivers)
                    for row in ordered]
         for future in concurrent.futures.as_completed(futures):

@@ -1,13 +1,17 @@
 """Verilator build and cocotb run helper."""
 
+import fcntl
 import hashlib
+import json
 import os
+import shutil
 import sys
 import zlib
 from pathlib import Path
 from xml.etree import ElementTree
 
 import cocotb_tools.runner
+import pytest
 from cocotb_tools.runner import get_runner
 
 REPO_ROOT = Path(__file__).resolve().parents[2]
@@ -25,6 +29,19 @@ for _directory in (Path(__file__).resolve().parent, REPO_ROOT / "dv" / "model"):
 # Keep the C++ build within the shared machine's budget.
 BUILD_JOBS = 2
 cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = BUILD_JOBS
+
+# Compile through ccache where it is installed, so that the Verilator runtime,
+# the same in every model, is compiled once per set of flags. The cache is in
+# the build folder of the tree that runs the tests, unless CCACHE_DIR names one.
+if shutil.which("ccache"):
+    os.environ.setdefault("OBJCACHE", "ccache")
+    os.environ.setdefault("CCACHE_DIR", str(REPO_ROOT / "build" / "ccache"))
+
+# Statements in one generated C++ function at most
+SPLIT_STATEMENTS = 2000
+
+# Build the models and run no simulation, for the build pass of make test
+BUILD_ONLY = os.environ.get("PMD_BUILD_ONLY") == "1"
 
 # Gate-level builds: the ASAP7 cell models, which ship with the flow, and the
 # testbench's own signals made public in place of every net of the netlist
@@ -142,6 +159,71 @@ def _read_results(results_file):
     return tests, failed, skipped, failures
 
 
+def _run_name(testcase):
+    """Name of one simulation run, unique within its build in one test session
+
+    Runs of one build can go side by side on several workers, so each writes
+    its own results and coverage files, named after the pytest test and the
+    cocotb cases it runs.
+    """
+    cases = testcase if isinstance(testcase, (list, tuple)) else [testcase or "all"]
+    current = os.environ.get("PYTEST_CURRENT_TEST", "")
+    test = current.split("::")[-1].split("[")[0].split(" ")[0]
+    run_name = "-".join([test] * bool(test) + [str(case) for case in cases])
+    run_name = "".join(char if char.isalnum() or char in "-_" else "_" for char in run_name)
+
+    # Keep the file name within the file system's 255-byte limit, because Verilator
+    # cannot write a longer one and then hangs at the end of the run
+    if len(run_name) > 80:
+        digest = hashlib.sha1(run_name.encode()).hexdigest()[:12]
+        run_name = f"{run_name[:60]}-{digest}"
+    return run_name
+
+
+def _build_once(runner, build, gate):
+    """Build under a lock on the build folder, once per test session
+
+    Workers of one session that need the same build wait for the first one,
+    then run the model it made. A second configuration under the same build
+    name in one session fails, because its build would replace the model while
+    other workers run it. With PMD_BUILD_ONLY=1 the test is skipped after the
+    build, and also at once when another worker holds the lock.
+    """
+    build_dir = build["build_dir"]
+    build_dir.parent.mkdir(parents=True, exist_ok=True)
+    config = json.dumps({"gate": gate, **build}, default=str, sort_keys=True)
+    session = os.environ.get("PYTEST_XDIST_TESTRUNUID")
+    stamp = build_dir / "pmd_build.json"
+    with open(build_dir.parent / f"{build_dir.name}.lock", "w") as lock:
+        if BUILD_ONLY:
+            try:
+                fcntl.flock(lock, fcntl.LOCK_EX | fcntl.LOCK_NB)
+            except BlockingIOError:
+                pytest.skip(f"build only, {build_dir.name} is being built by another worker")
+        else:
+            fcntl.flock(lock, fcntl.LOCK_EX)
+        built = json.loads(stamp.read_text()) if stamp.is_file() else {}
+        if session and built.get("session") == session:
+            if built.get("config") != config:
+                raise RuntimeError(f"build {build_dir.name} is asked for with two configurations in one session")
+            if built.get("failed"):
+                raise RuntimeError(f"build {build_dir.name} failed earlier in this session, see its first test")
+            print(f"pmd_sim: {build['hdl_toplevel']} already built in {build_dir} in this session", flush=True)
+
+            # Give the runner its settings for the test run, with no build command
+            runner._build_command = lambda: []
+            runner.build(**build)
+            return
+        stamp.unlink(missing_ok=True)
+        print(f"pmd_sim: building {build['hdl_toplevel']} in {build_dir}", flush=True)
+        try:
+            runner.build(**build)
+        except BaseException:
+            stamp.write_text(json.dumps({"session": session, "config": config, "failed": True}))
+            raise
+        stamp.write_text(json.dumps({"session": session, "config": config}))
+
+
 def run(
     toplevel,
     sources,
@@ -181,9 +263,13 @@ def run(
         source_files.insert(0, LINT_WAIVERS)
 
     extra_args = list(build_args)
+    # Split long generated functions, because gcc takes minutes over the single
+    # sampling and input functions of a top-level model that has its checkers
     build_args = [
         "-j",
         str(BUILD_JOBS),
+        "--output-split-cfuncs",
+        str(SPLIT_STATEMENTS),
         "--assert",
         "--x-assign",
         "unique",
@@ -199,22 +285,13 @@ def run(
         "+verilator+rand+reset+2",
         f"+verilator+seed+{seed}",
     ]
+    run_name = _run_name(testcase)
     if coverage:
-        # One file per run, because the runs of a build would overwrite one another
-        cases = testcase if isinstance(testcase, (list, tuple)) else [testcase or "all"]
-        run_name = "-".join(str(case) for case in cases)
-        run_name = "".join(char if char.isalnum() or char in "-_" else "_" for char in run_name)
-        # Keep the file name within the file system's 255-byte limit, because Verilator
-        # cannot write a longer one and then hangs at the end of the run
-        if len(run_name) > 80:
-            digest = hashlib.sha1(run_name.encode()).hexdigest()[:12]
-            run_name = f"{run_name[:60]}-{digest}"
         run_plusargs.append(f"+verilator+coverage+file+{build_dir / f'coverage_{run_name}.dat'}")
     run_plusargs += list(plusargs)
 
-    print(f"pmd_sim: building {toplevel} in {build_dir}", flush=True)
     runner = GateVerilator() if gate else get_runner("verilator")
-    runner.build(
+    build = dict(
         sources=source_files,
         includes=include_dirs,
         defines=list_defines,
@@ -225,9 +302,12 @@ def run(
         timescale=("1ns", "1ps"),
         waves=waves,
     )
+    _build_once(runner, build, gate)
+    if BUILD_ONLY:
+        pytest.skip(f"build only, {build_dir.name} built")
 
     print(f"pmd_sim: running {test_module} on {toplevel}, seed {seed}", flush=True)
-    results_file = build_dir / "results.xml"
+    results_file = build_dir / f"results_{run_name}.xml"
     if results_file.exists():
         results_file.unlink()
     # Hand the simulator an absolute path to the test module
