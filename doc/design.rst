@@ -27,7 +27,11 @@ Module              Files                         Role
                     ``pmd_recip.sv``              K-best tree matrix and scale
 ``pmd_mve``         ``pmd_mve.sv``                F y per RE for both detectors
 ``pmd_lmmse_llr``   ``pmd_lmmse_llr.sv``          Per-axis max-log LLRs from the estimate
-``pmd_kbest``       ``pmd_kbest*.sv``             One stage per real level, insertion merge
+``pmd_kbest``       ``pmd_kbest.sv``,             One stage per real level, insertion merge
+                    ``pmd_kbest_level.sv``,
+                    ``pmd_kbest_expand.sv``,
+                    ``pmd_kbest_sorter.sv``
+``pmd_kbest_gate``  ``pmd_kbest_gate.sv``         Enable of the K-best clock gate
 ``pmd_list_llr``    ``pmd_list_llr.sv``           Max-log LLRs over the final list
 ``pmd_pack``        ``pmd_pack*.sv``              Reorder buffer, gain, clip, beats, status
 =================== ============================= ============================================
@@ -67,9 +71,10 @@ write engine takes ``group_status`` and drives ``retired`` once the group's stat
 is in memory. It must hold ``pending[slot]`` high from the cycle of a group's
 ``group_status`` pulse until its ``retired`` pulse, because the packer frees the context
 in that first cycle and the job queue treats a pending slot as one that still holds a
-context. The job queue also remembers that a job's last status beat has been offered, so
-an abort that arrives after the beat has left the core but before its ``retired`` pulse is
-too late, however long the status block write takes.
+context. The CPE job queue also remembers that a job's last status beat has been offered,
+so an abort that arrives after the beat has left the core but before its ``retired`` pulse
+is too late, however long the status block write takes. The handset job queue needs no
+such record, because its ``retired`` pulse comes in the cycle after the handshake.
 
 A group whose channel or RE packet carries the read error mark is handled like a
 MALFORMED group on the RE path: its REs are rolled back out of the RE buffer, it takes a
@@ -174,12 +179,13 @@ Group contexts
 Every group takes a context from a circular set of 32, in ingest order, and gives it back
 in the same order when its status beat has left the packer. MALFORMED groups take one too,
 so that order is kept, but they get no QRD, no parameters and no REs. Two broadcasts fill
-each RE-path unit's own context-indexed copy: ``pmd_grp_info_if`` from ingest at
-allocation, and ``pmd_grp_param_if`` from R inversion when the group's parameters are
-ready. No RE-path unit reads a live register, so a detector change between groups and
-output backpressure cost no throughput and cannot mix parameters (DR1). The layer count and
-modulation of a group are the exception. The RE issue copies them into the tag of every RE
-(``re_tag_t``), and the detectors and the packer read them from the tag.
+the context-indexed copies of the RE-path units. ``pmd_grp_info_if`` comes from ingest at
+allocation and is kept by the RE issue, the K-best unit and the packer.
+``pmd_grp_param_if`` comes from R inversion when the group's parameters are ready and is
+kept by every RE-path unit. No RE-path unit reads a live register, so a detector change
+between groups and output backpressure cost no throughput and cannot mix parameters (DR1).
+Only the RE issue keeps the layer count and modulation of a group. It copies them into the
+tag of every RE (``re_tag_t``), and the detectors and the packer read them from the tag.
 
 The number of contexts covers the group-path latency at the minimum group period. In the
 handset the QRD alone holds ten 48-cycle periods, so eight contexts were too few.
@@ -328,10 +334,11 @@ valid is the last edge that passes.
 The information broadcast reaches the K-best unit one cycle late, through a register of
 the fields that it reads (``kbest_info``: valid, context, K and zero-layer mask), because
 the enable takes that cycle to open. The list LLR unit takes no information broadcast,
-because the RE tag carries the layer count and modulation. A K-best group is counted from the R inversion's input handshake, the R inversion
-latency ahead of its parameter broadcast, so the gate also runs while a K-best group is
-inside the R inversion. Parameter broadcasts of LMMSE groups do not open the gate, and the K-best copies of such a context are never read, because only
-REs of K-best groups enter the tree.
+because the RE tag carries the layer count and modulation. A K-best group is counted from
+the R inversion's input handshake, the R inversion latency ahead of its parameter
+broadcast, so the gate also runs while a K-best group is inside the R inversion. Parameter
+broadcasts of LMMSE groups do not open the gate, and the K-best copies of such a context
+are never read, because only REs of K-best groups enter the tree.
 
 CTRL.KBEST_CLK_FORCE and reset hold the gate open through its force input, so every gated
 flop sees reset. The enable itself is low in reset. ``pmd_kbest_gate_checker`` asserts
@@ -380,16 +387,17 @@ where it differs.
      - Was a decode of the R inversion's filter state
      - Fixed. ``param.valid`` is a flop that the K-best clock gate, the R inversion's
        broadcast spacing and the checkers read, and each storing unit writes with its own
-       flop of ``param.store``. Synthesis may merge ``param.valid`` into one of the kept
-       store flops, which adds those few loads to that one unit's enable,
-       loaded from the same decode in the same cycle, so no cycle is added. The
-       payload holds in the cycle of valid and the one after it.
+       flop of ``param.store``. The store flops are loaded from the same decode in the
+       same cycle as ``param.valid``, so no cycle is added. Synthesis may merge
+       ``param.valid`` into one of the kept store flops, which adds those few loads to
+       that one unit's enable. The payload holds in the cycle of valid and the one after
+       it.
    * - ``info.valid`` (``pmd_grp_info_if``)
      - Normalizer
-     - About 3,900: packer group fields 3,264, RE issue copy 576, K-best register 21
+     - About 3,900: packer group fields 3,072, RE issue copy 768, K-best register 15
      - Flop, with a five-bit context decode in front of every store entry
      - Kept. The flop drives the context decoders, one per store entry, and no decoded
-       enable reaches more than the 102 bits of one packer entry. The K-best domain takes
+       enable reaches more than the 96 bits of one packer entry. The K-best domain takes
        its own registered copy (``kbest_info``).
    * - ``kbest_enable``
      - K-best clock gate
@@ -449,7 +457,7 @@ where it differs.
      - Kept
    * - ``write_valid`` and ``source.valid`` of ``pmd_pack_convert``
      - Packer
-     - Write enables of the 10 (18) reorder-buffer macros and the 202 (396)-bit write
+     - Write enables of the 10 (18) reorder-buffer macros and the 202 (395)-bit write
        select, and 600 (1,200) hold bits
      - Flops (the K-best source valid is a flop of the gated domain)
      - Kept
@@ -458,6 +466,84 @@ where it differs.
      - 28 (104) row-store macros
      - From the empty flag of the output register only
      - Kept. It was taken off ``out.ready`` earlier (see Latencies and intervals).
+   * - ``fetch_column`` of ``pmd_qrd_step``, the next step's ``serve_column``
+     - QRD
+     - 3,897 loads on each of three bits and 2,001 on three more, in the handset netlist
+     - Small logic on the step's sequence count and pivot, both flops
+     - Kept. It selects the column that the next step reads from its column buffer
+       and the normalizer's channel copy, so its loads are mux selects, two gates from
+       flops. It must be timed again when a QRD step is laid out.
+   * - ``next_ctx`` of ``pmd_kbest_level``, the read address of the next level's row
+       store
+     - K-best
+     - 2,471 loads on one bit and 1,618 on another, in the handset netlist
+     - The context field of the queue entry that the level's read index points to
+     - Kept. The row stores of the K-best levels are in flops, so the address is the
+       select of a 32-entry read mux whose output is registered. It must be timed again
+       when a K-best level is laid out.
+   * - Input register enable of ``pmd_rinv`` (``in.valid && in.ready``)
+     - R inversion
+     - 1,637 loads in the handset netlist
+     - The AND of the selector's output valid and ``!prep_full``, both flops
+     - Kept. One gate from flops.
+
+The last three rows come from ``make fanout``, which adds up the loads of every net of a
+synthesized netlist through buffers and across the kept hierarchy, and names each net by
+its RTL signal. Its ten highest-fanout nets of each top are listed in the README with the
+full-top results. The clocks are left out, because clock-tree synthesis buffers them.
+
+Port constraints
+~~~~~~~~~~~~~~~~
+
+Every block that you synthesize or lay out alone is timed with ``syn/constraints.sdc``. It
+has one clock on ``clk`` with a period of 2,353 ps, and every other input and output has a
+maximum delay of 30 % and a minimum delay of 5 % of the period (706 and 118 ps). The
+delays stand for the registers of the neighbouring units, which in the design are clocked
+from the same tree as the block.
+
+The port delays are measured from the clock pin of one register of the block
+(``-reference_pin``), not from the clock port. The constraints take the first clock pin
+that ``all_registers -edge_triggered -clock_pins`` returns, a flop or a memory macro, and
+the flow writes that pin by name into the constraints of every later stage. Before clock-tree synthesis the clock is ideal and
+the reference adds nothing, so the synthesis figures do not change. After it, the
+reference arrives with the insertion delay of the block's own tree, at each corner, as the
+register of a neighbour would. A block with no edge-triggered register is timed from the
+clock port.
+
+Timed from the clock port, an input reaches its flop at 118 ps while the flop's clock
+comes through the whole tree. A unit laid out alone has a tree far deeper than its size
+suggests. The clock-tree step of the flow splits the clock into a tree for the macro clock
+pins and a tree for the registers, each under its own root buffer, builds each from
+clusters of sinks with BUFx24 buffers only, and then balances the two with delay buffers.
+In the QRD row store every sink is four or five buffers deep, and each stage takes 35 to
+90 ps at the slow corner. The 1,170 flops of the wrapper are pulled between their pins on
+the die edge and the macros, so the sinks spread over most of the die and the leaf nets
+are long. At 15 % utilization the tree is 222 to 301 ps at the slow corner and 135 to
+198 ps at the fast corner, so against the clock port the 591 input flops missed hold by up
+to 184.2 ps before repair, and the repair stopped at the flow's buffer limit. At 30 %
+utilization the tree is 224 to 268 ps and 131 to 168 ps. A virtual clock with a fixed
+latency was not used, because one figure cannot follow both corners (the tree at the
+slow corner is about 1.6 times the tree at the fast corner) or blocks of different sizes.
+
+Because the reference is one register, a port is timed as if the neighbour's register had
+the reference's clock arrival. The error is the skew between the reference and the port's
+own register, which is at most the skew of the block's tree (44 ps at the slow corner and
+37 ps at the fast corner in the row store at 30 %), far less than the minimum port delay.
+
+The memory macros have a hold time of 50 ps on every input in their Liberty views, and
+the clock-tree step balances the macro clock pins against the registers with a delay
+buffer, so a macro's clock can arrive after that of the flop that drives it. In the row
+store at 30 %, 476 macro input pins miss hold after clock-tree synthesis by up to 38.2 ps
+at the fast corner, and a hold repair to zero slack adds 726 buffers there and 101 more
+after global routing. The same paths occur in the design, where the QRD step drives the
+row store from its result registers through the pass select.
+
+The hold repair runs on estimated parasitics, the last time after global routing, and
+nothing repairs hold after detailed routing. With a repair to zero slack the row store
+ended 0.5 ps short at one macro pin at the fast corner. A repair margin of 5 ps
+(``HOLD_SLACK_MARGIN``) does not fit, because the repair after clock-tree synthesis then
+stops at the flow's buffer limit after 847 buffers, so ``syn/config.mk`` keeps the flow's
+margin of zero (see Known issues in the README).
 
 Area by unit
 ------------
@@ -467,10 +553,11 @@ synthesized hierarchy, and ``make unit-bits`` counts the bits that each unit kee
 flops, as registers or as arrays of 4,096 bits or fewer, with its adder bits, multipliers
 and macros. The README gives both tables for both tops. In the handset the K-best unit
 takes 57 % of the area and the QRD 20 %, and in the CPE the K-best unit takes 40 % and the
-QRD 38 %. These runs predate the last cut listed below, the row that each K-best layer
-hands on. By bits in flops after every cut, the K-best unit holds 61 % of the handset and
-40 % of the CPE, and the QRD 22 % and 39 %. R inversion comes next in both, and every
-other unit is at 6 % of the area or below.
+QRD 38 %. These runs predate the last K-best cut in the table below, the row that each
+K-best layer hands on, and the cuts of the RE tag fields and of the handset's DMA-only
+state that followed it. By bits in flops after every cut, the K-best unit holds 61 % of
+the handset and 40 % of the CPE, and the QRD 22 % and 39 %. R inversion comes next in
+both, at 6 % of the area or less, and every other unit is below 5 %.
 
 The K-best levels cost the most because every level keeps a whole K-best list per
 sorter engine. In the handset a level has four engines. An engine holds a head for each
@@ -657,12 +744,12 @@ register file accepts it. After a failed read it waits until HALTED is set befor
 read again, so a clear of HALTED always restarts from the failing entry. It drives
 ``busy`` on ``pmd_ring_if`` (RING_CTRL.BUSY) from the read request until the descriptor
 enters, and after a failed read until HALTED shows, so that firmware never reads the ring
-as idle and not halted while a fetch is still open.
-The register file pulses ``head_clear`` on ``pmd_ring_if`` in the access cycle of every
-write to RING_BASE_LO, RING_BASE_HI or RING_SIZE, whatever its strobes, and the ring unit
-sets RING_HEAD to zero at that edge, also over a descriptor that enters in the same cycle. The arbiter grants
-the ring first and keeps a grant until ``arready``, so the address stays stable. Read data
-is registered once before it is routed, and ``rready`` is ``rst_n``. The fault merge keeps a
+as idle and not halted while a fetch is still open. The register file pulses
+``head_clear`` on ``pmd_ring_if`` in the access cycle of every write to RING_BASE_LO,
+RING_BASE_HI or RING_SIZE, whatever its strobes, and the ring unit sets RING_HEAD to zero
+at that edge, also over a descriptor that enters in the same cycle. The arbiter grants the
+ring first and keeps a grant until ``arready``, so the address stays stable. Read data is
+registered once before it is routed, and ``rready`` is ``rst_n``. The fault merge keeps a
 two-entry queue per side and sends the lower code first, the read side on a tie.
 
 The read side's sustained rate was measured by ``make test`` (``test_dma_read.py``,
@@ -693,13 +780,13 @@ Module                      Role
                             ``pending``, fault BUS_ERROR
 =========================== ============================================================
 
-The packer writes each pair of 64-bit beats (the even beat in bits 63:0) into a 64-word
-buffer (``pmd_ram_1r1w``, 128 bits wide) and pads a group's odd last beat with zeros. At
-a job start it stores the job's llr_addr, last group index, size and job ID by slot. The
-group address pipeline takes eight cycles from the group's first beat: it forms the
-stride from group_rbs, layers and modulation with one multiply per stage, multiplies it by
-the group index, and adds the result to llr_addr in 32-bit halves. A beat may therefore
-follow its job start in the next cycle.
+``pmd_dma_write_pack`` writes each pair of 64-bit beats (the even beat in bits 63:0) into
+a 64-word buffer (``pmd_ram_1r1w``, 128 bits wide) and pads a group's odd last beat with
+zeros. At a job start it stores the job's llr_addr, last group index, size and job ID by
+slot. The group address pipeline takes eight cycles from the group's first beat: it forms
+the stride from group_rbs, layers and modulation with one multiply per stage, multiplies
+it by the group index, and adds the result to llr_addr in 32-bit halves. A beat may
+therefore follow its job start in the next cycle.
 
 The burst unit cuts each group's words into bursts in order. A burst ends after 16 words
 or at a 4 KB boundary, and a shorter burst is formed only once the group has closed, so

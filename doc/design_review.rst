@@ -34,8 +34,10 @@ Architecture review
      - Back-to-back jobs with falling K, modulation or layer count: a later RE gains
        cycles at sorted or bypassed levels and reaches a sorter engine still in use.
      - high
-     - Fixed level latency within a speed class, one busy counter per engine at the RE
-       issue, and a drain of the K-best path when K falls from above 8 to 8 or less.
+     - Fixed level latency within a speed class, so that the RE interval alone keeps
+       every sorter engine free (the n-th K-best RE uses engine n modulo the engine
+       count), and a drain of the K-best path at the RE issue when K falls from above 8
+       to 8 or less.
      - ``test_top_hs[kbest_k_sequence]`` (K 16, 8, 4, 1 with 64-QAM to QPSK and 4 to 1 layers); ``test_kbest`` back_to_back_class_changes; engine-busy assertion in ``pmd_kbest_sorter_checker``
    * - DR3
      - K-best scale including the gain while the packer applies it again, and a missing
@@ -310,9 +312,10 @@ AR5 on are what it found.
        no longer depends on the ready. A group can leave at most every other cycle. The
        selector's two stages and the R inversion's three now also take a group only when
        empty, so the R inversion's ready reaches no other stage.
-     - ``make synth SYNTH_TOP=pmd_top_cpe ABC_AREA=1 CORNERS=WC``; ``test_qrd``
-       back_to_back_interval; the take-when-empty assertions of ``pmd_select_checker``
-       and ``pmd_rinv_checker``
+     - ``make synth SYNTH_TOP=pmd_top_cpe ABC_AREA=1 CORNERS=WC`` (+412.9 ps, run
+       before the selector and R inversion changes, which no full-top synthesis has
+       timed yet); ``test_qrd`` back_to_back_interval; the take-when-empty assertions of
+       ``pmd_select_checker`` and ``pmd_rinv_checker``
    * - AR5
      - The microarchitecture document allowed every parameter store enable to be
        registered once more on its way to its unit. For a lone K-best group the clock
@@ -346,3 +349,33 @@ AR5 on are what it found.
      - low
      - Both texts corrected.
      - None
+
+Physical design
+---------------
+
+This finding came from the failed layouts of the QRD row store, whose reports were read
+step by step, and from timing one clock-tree snapshot under each port model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - PD1
+     - The block constraints timed every port from the ideal clock at the clock port.
+       After clock-tree synthesis the flops behind the ports see 135 to 301 ps of tree,
+       so every input flop of a block laid out alone missed hold by its insertion delay,
+       and the hold repair of the row store ran out of buffers in clock-tree synthesis.
+     - medium
+     - The ports are timed from the clock pin of one register of the block
+       (``-reference_pin`` in ``syn/constraints.sdc``), because the neighbouring units'
+       registers are on the same tree (Port constraints in the microarchitecture
+       document). A virtual clock with a fixed latency was rejected, because one figure
+       cannot follow both corners.
+     - ``make pnr SYNTH_TOP=pmd_qrd_rows_syn`` (routed, one macro pin 0.5 ps short of
+       hold at the fast corner, README known issue 2); ``make pnr
+       SYNTH_TOP=pmd_clock_gate_syn``; ``make pnr SYNTH_TOP=pmd_ram_1r1w``

@@ -130,10 +130,10 @@ are low, ``irq`` is low, and the CPE master raises no ``arvalid``, ``awvalid`` o
 ``wvalid``. A reset in mid-traffic truncates every packet in flight, so the neighbouring
 blocks must share the reset. In the CPE this includes the interconnect and the memory:
 bursts in flight when ``rst_n`` falls are abandoned, and no response to a request made
-before the reset may arrive after it. Reset clears the descriptor slots, the completion FIFO, the
-fault capture register, the counters and every control register to the values in the
-register table. The threshold and bit-label tables are not reset, and firmware must load
-them before it submits a job. The first cycle after ``rst_n`` rises accepts an APB
+before the reset may arrive after it. Reset empties the descriptor slots and the
+completion FIFO, and every register reads zero after it except ID and BUILD, which are
+constants, and the threshold and bit-label tables, which are not reset. Firmware must load
+the tables before it submits a job. The first cycle after ``rst_n`` rises accepts an APB
 access and a stream beat.
 
 Streams (handset)
@@ -297,8 +297,8 @@ Completion codes: 0 OK (every group OK), 1 DESC_ERROR (placeholder), 2 GROUP_ERR
 least one group MALFORMED), 3 ABORTED, 4 BUS_ERROR (CPE). When several apply, the first in
 the order DESC_ERROR, ABORTED (the job was aborted or a group was ABORTED), BUS_ERROR,
 GROUP_ERROR is reported. The record also counts the job's groups whose status was not OK,
-saturating at 65535, which is zero for a placeholder. Records are pushed at most one per cycle, and a record is pushed
-within five cycles of becoming eligible.
+saturating at 65535, which is zero for a placeholder. Records are pushed at most one per
+cycle, and a record is pushed within five cycles of becoming eligible.
 
 Matching packets to jobs
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -316,13 +316,14 @@ head of each stream by its header:
 A STRAY packet is dropped whole, up to its ``tlast``, its fault (PKT_STRAY, with the job
 ID and group index of the dropped header) is captured, and the stream's next header is
 classified. The expected group is decided once both streams present a header that is not
-STRAY. When both hold a MATCH the group is read. When either holds an AHEAD packet, the expected group is MALFORMED, a MATCH packet
-on the other stream is dropped, the packet that was AHEAD is kept, and the next group is
-expected. When the expected job has no groups left, or a packet is AHEAD with another
-job's ID and every remaining group of the expected job has been reported MALFORMED, the
-job's input is finished. Every missing group is thus reported MALFORMED in order, with
-fault PKT_HEADER, and a stray packet harms no job. Firmware must submit a job before its
-packets arrive, because a packet whose job ID is in no slot is dropped.
+STRAY. When both hold a MATCH the group is read. When either holds an AHEAD packet, the
+expected group is MALFORMED, a MATCH packet on the other stream is dropped, the packet
+that was AHEAD is kept, and the next group is expected. When the expected job has no
+groups left, or a packet is AHEAD with another job's ID and every remaining group of the
+expected job has been reported MALFORMED, the job's input is finished. Every missing group
+is thus reported MALFORMED in order, with fault PKT_HEADER, and a stray packet harms no
+job. Firmware must submit a job before its packets arrive, because a packet whose job ID
+is in no slot is dropped.
 
 A MATCH packet whose ``beats`` field differs from the expected payload length, or whose
 ``tlast`` does not fall on the expected last beat, makes the group MALFORMED (fault
@@ -331,9 +332,8 @@ that ends early is not waited for beyond its ``tlast``.
 
 While no job is started, ingest takes at most two beats of each stream into its input
 buffer and then holds ``tready`` low. Those beats are classified when the next job starts.
-Ingest starts the next job as soon as the
-previous job's input is finished, independently of how far that job's groups are through
-the block.
+Ingest starts the next job as soon as the previous job's input is finished, independently
+of how far that job's groups are through the block.
 
 Faults
 ~~~~~~
@@ -452,15 +452,16 @@ set, RING_CTRL.HALTED is clear, RING_HEAD differs from RING_TAIL and a descripto
 free. At most one descriptor read is in flight. The descriptor is entered into a slot
 exactly as a JOB_SUBMIT would enter the staging words, and it is validated then, so its
 faults are captured in the cycle after it enters and the 2,000-cycle capture bound runs
-from that cycle. RING_HEAD advances by one in the cycle in which it enters. If no slot is free when the data arrives (an APB submit took
-it), the descriptor waits until one is. A JOB_SUBMIT over APB in the same cycle is entered
-first. Clearing RING_ENABLE stops further reads, and a read in flight still enters its
-descriptor.
+from that cycle. RING_HEAD advances by one in the cycle in which it enters. If no slot is
+free when the data arrives (an APB submit took it), the descriptor waits until one is. A
+JOB_SUBMIT over APB in the same cycle is entered first. Clearing RING_ENABLE stops further
+reads, and a read in flight still enters its descriptor.
 
-An error response (SLVERR or DECERR) on any beat of a descriptor read halts the ring
-when the read's last beat arrives: the descriptor is not entered, RING_HEAD stays on the failing entry, RING_CTRL.HALTED is set,
-fault RING_FETCH is captured with job ID 0 and group index RING_HEAD, and the RING_HALT
-interrupt cause is set. Clearing RING_CTRL.HALTED reads the same entry again.
+An error response (SLVERR or DECERR) on any beat of a descriptor read halts the ring when
+the read's last beat arrives. The descriptor is not entered, RING_HEAD stays on the
+failing entry, RING_CTRL.HALTED is set, fault RING_FETCH is captured with job ID 0 and
+group index RING_HEAD, and the RING_HALT interrupt cause is set. Clearing RING_CTRL.HALTED
+reads the same entry again.
 
 Group input
 ^^^^^^^^^^^
@@ -526,17 +527,18 @@ offered to ingest is completed to its full length. Its beats carry the data of t
 issued before the abort and zero in place of data that was never requested. The data of
 reads for packets not yet begun is received and dropped. Ingest takes and drops every beat
 of both streams, without a fault, until the DMA has completed every packet it had begun
-and received every read it had issued for the job, and only then starts the next job, whose
-reads the DMA then starts. Once the last of those reads has been answered, each stream
-sends the rest of its begun packet and drops the rest of its buffered data within
+and received every read it had issued for the job, and only then starts the next job,
+whose reads the DMA then starts. Once the last of those reads has been answered, each
+stream sends the rest of its begun packet and drops the rest of its buffered data within
 1 + 2 x 96 + D cycles in which its ``tready`` is high, where D is the stream's buffer
 depth in beats (257 cycles for REs and 225 for channel matrices), and the flush ends in
 the next cycle. Ingest pops both streams in every cycle of its flush, so their ``tready``
 is high from the second cycle of the flush on. The aborted job's input ends when the flush
 ends, so its completion record, and with it the release of its slot and job ID, follows
-the last read that the DMA had issued for it. No beat of an aborted job can therefore reach a later job, even
-one that reuses its job ID. The groups of the job that hold a context are written as the
-Abort section gives, and no burst is left half sent on any channel.
+the last read that the DMA had issued for it. No beat of an aborted job can therefore
+reach a later job, even one that reuses its job ID. The groups of the job that hold a
+context are written as the Abort section gives, and no burst is left half sent on any
+channel.
 
 The DMA does not read ahead across jobs: the reads of a job start when ingest starts it,
 which is when the previous job's input has ended. A job therefore runs below one RE every
@@ -606,13 +608,14 @@ registers return zero and writes to read-only registers are ignored, both withou
 
 FAULT_CAPTURE is loaded by the first fault while VALID is clear. Of several faults in one
 cycle, the lowest fault code is captured, and among equal codes the first source in the
-order job queue, ingest, RE issue, QRD, DMA. Clearing VALID zeroes the register, and a
-fault in the cycle of the clear is captured. Every fault increments its counter, and a
-counter written in the cycle of an increment reads zero afterwards.
+order job queue, ingest, QRD, DMA. Clearing VALID zeroes the register, and a fault in the
+cycle of the clear is captured. Every fault increments its counter, and a counter written
+in the cycle of an increment reads zero afterwards.
 
 IRQ_STATUS.FAULT is set by every fault and IRQ_STATUS.SUBMIT_OVERFLOW by a refused submit.
-When a cause is set and cleared in the same cycle it stays set. ``irq`` is the OR of
-IRQ_STATUS and IRQ_ENABLE, bit by bit, registered, and it is low from the first cycle of
+When a cause is set and cleared in the same cycle it stays set. ``irq`` is high when any
+bit of IRQ_STATUS is set together with the same bit of IRQ_ENABLE. It is registered, so it
+follows IRQ_STATUS and IRQ_ENABLE one cycle later, and it is low from the first cycle of
 reset.
 
 The statistics counters wrap, and STAT_CLEAR wins over an increment in the same cycle.
@@ -632,8 +635,8 @@ the first PAM-levels nibbles and the first Q nibbles are used. Firmware must loa
 labels that give every axis bit both values, and a bit map that names axis bits below Q/2.
 Other tables give bounded LLRs whose values are not specified.
 
-Tables may be written at any time. A group reads its threshold once, when the QRD result
-is passed to the selector, and its bit labels once, when its parameters are made ready.
+Tables may be written at any time. A group reads its threshold once, as it passes the
+selector after its QRD, and its bit labels once, when its parameters are made ready.
 A write to a bank that a group has not yet read is used by that group, so firmware that
 needs a clean change writes the bank that no queued job names and submits jobs that name
 it afterwards.

@@ -42,11 +42,12 @@ Unit tests
 ----------
 
 Each hard unit has a testbench of its own in ``dv/tests/unit``, run for the handset and
-the CPE parameters. The ingest, packer, register file and job queue benches also run the
-handset parameters without the DMA, as ``pmd_top_hs`` builds these units. The ingest,
-packer and register file benches hold their unit in reset from time zero until the test
-first drives ``rst_n`` low, so that the checkers never judge the random state before the
-first reset.
+the CPE parameters wherever the unit has both. The DMA benches run the CPE parameters
+only, and the reciprocal, clock gate and RAM benches do not depend on the build. The
+ingest, packer, register file and job queue benches also run the handset parameters
+without the DMA, as ``pmd_top_hs`` builds these units. The ingest, packer and register
+file benches hold their unit in reset from time zero until the test first drives ``rst_n``
+low, so that the checkers never judge the random state before the first reset.
 
 Every bench that builds a RAM wrapper binds ``pmd_ram_checker``. It fails a simulation
 in which a ``pmd_ram_1r1w`` reads the word that it writes in the same cycle, because the
@@ -85,9 +86,10 @@ Test                    Stimulus and checks
                         hypotheses with a gain below one, zero layers, MALFORMED groups,
                         read-error groups, the LLR sideband on every beat
 ``test_dma_read``       CPE only. Ring fetch at sizes 1 and 256 with wrap, RING_TAIL writes
-                        during a fetch, slot and enable changes, a failed descriptor read and
-                        its restart, group reads against memory with throttled AR and R,
-                        read errors, 4 KB splits, sustained rate at read latency 64 and 128,
+                        during a fetch, slot and enable changes, RING_CTRL.BUSY, a head clear
+                        by a base or size write, a failed descriptor read and its restart,
+                        group reads against memory with throttled AR and R, read errors,
+                        4 KB splits, sustained rate at read latency 64 and 128,
                         abort in mid-job with the flush held until the job's input is
                         complete, reset in mid-traffic, fault merge order
 ``test_dma_write``      CPE write engine against a small AXI write slave: LLR layout and
@@ -241,6 +243,9 @@ Case                                     Purpose
                                          record waits, and two cycles after a pop
 ``meet_abort_last_status``               Abort while the last status beat is offered, and in the
                                          cycle of its handshake
+``lmmse_then_kbest16``                   One LMMSE job (64-QAM) and one K=16 job (16-QAM) of two
+                                         12-RE groups each, through the ports only, so that
+                                         ``make gate`` can run it on the netlist
 ======================================== ==========================================================
 
 CPE top-level tests
@@ -426,28 +431,35 @@ counted or not, because the input buffer holds two beats. The next job must be b
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
 
-Each row of the table in the interface specification has a directed case. The test first
-measures, on a lone job, how many cycles after a port event the other request arrives (a
-completion push, a table read, a fault), then places its own APB access on the colliding
-cycle with a cycle-exact APB driver (``ApbCycles`` in ``pmd_env.py``) and holds or
-releases ``llr_tready`` on chosen cycles. ``pmd_meet_checker`` is bound to the core and
-uses only interface signals and the APB ports. Its cover points mark each collision, and the
-test fails unless the checker saw the collision in exactly the aimed cycle. Collisions that
-the ports show, such as an abort in the cycle of the last status beat handshake, are
-checked on the ports. Expected values are the model's, and a table race accepts exactly the
-LLRs of the old table or those of the new one.
+Every row of the table in the interface specification that can occur has a directed case.
+The handset rows are the ``meet_*`` cases, ``submit_overflow`` and
+``aborted_id_reused_packet_queued`` of ``test_top_hs``. The CPE rows are the ring cases,
+``submit_meets_ring``, the ``abort_flush`` cases and ``completion_after_last_response`` of
+``test_top_cpe``, except an ABORT beside a ring descriptor, which is
+``ring_submit_meets_apb`` of ``test_regs``. A handset meet case first measures, on a lone
+job, how many cycles after a port event the other request arrives (a completion push, a
+table read, a fault), then places its own APB access on the colliding cycle with a
+cycle-exact APB driver (``ApbCycles`` in ``pmd_env.py``) and holds or releases
+``llr_tready`` on chosen cycles. ``pmd_meet_checker`` is bound to the core and uses only
+interface signals and the APB ports. Its cover points mark each collision, and the test
+fails unless the checker saw the collision in exactly the aimed cycle. Collisions that the
+ports show, such as an abort in the cycle of the last status beat handshake, are checked
+on the ports. Expected values are the model's, and a table race accepts exactly the LLRs
+of the old table or those of the new one.
 
 Proofs
 ------
 
 ``make formal`` runs every proof in ``dv/formal`` with SymbiYosys (smtbmc and bitwuzla)
 and fails on any result other than PASS. Each proof is k-induction, so a PASS holds for
-every reachable state and not only to a depth. Each proof also has a cover task that
-must reach its cover points. The properties are the assertions of the bound checkers in
-``dv/sva``, which run unchanged in every simulation, plus lemmas in the proof harness
-that tie each checker's bookkeeping to the unit's state so that the induction closes.
-The harness drives the unit's inputs freely under the rules of its neighbours and of
-AXI, as given in the header of each ``.sby`` file.
+every reachable state and not only to a depth. Each proof also has a cover task that must
+reach its cover points. A cover task writes the VCD file of each trace by replaying the
+trace's witness file in Yosys (``vcd_sim``), because smtbmc took longer to read a long
+trace back from the solver than to find it. The properties are the assertions of the bound
+checkers in ``dv/sva``, which run unchanged in every simulation, plus lemmas in the proof
+harness that tie each checker's bookkeeping to the unit's state so that the induction
+closes. The harness drives the unit's inputs freely under the rules of its neighbours and
+of AXI, as given in the header of each ``.sby`` file.
 
 Every proof starts in reset and lets ``rst_n`` fall again in any later cycle, so a reset
 in mid-traffic is proved and not only simulated. The checkers and the harness's own
@@ -477,7 +489,7 @@ Proof                  Unit and sizes             Depth Properties
                                                         malformed group. The contexts from the next
                                                         to be freed up to the group being drained
                                                         are held
-``pmd_pack_order.sby`` ``pmd_pack_drain``,        4     Every reorder-buffer read is the next RE of
+``pmd_pack_order.sby`` ``pmd_pack_drain``,        2     Every reorder-buffer read is the next RE of
                        handset, 32 contexts,            the group at the drain, in RE order, at the
                        64-entry reorder buffer,         seq that the issue gave it. A group closes
                        groups of 1 to 48 REs            after exactly its RE count of reads, none
@@ -488,7 +500,7 @@ Proof                  Unit and sizes             Depth Properties
                                                         Every data beat of a group leaves before
                                                         its status beat, and none is lost unless
                                                         the status is ABORTED
-``pmd_dma_write.sby``  ``pmd_dma_write``, four    3     Every group opened retires exactly once, in
+``pmd_dma_write.sby``  ``pmd_dma_write``, four    2     Every group opened retires exactly once, in
                        entries, 64-word buffer          group order, never before its status block's
                                                         write response and within one cycle once
                                                         that response and the core's status pulse
@@ -613,41 +625,67 @@ for slots whose job has started since the last reset. The drain bound counts the
 in which the stream's ``tready`` is high, because ingest pops both input buffers in every
 cycle of its flush.
 
-The results below were measured by one run of ``make formal``, which runs the tasks of
-one proof file side by side on 2 cores and took 2,294 s in all. Other builds kept the
-machine's 8 cores loaded about 3.5 times over during the run, so each task is given with
-its wall-clock time and with the time that its processes used. The write cover task is
-from the same ``sby`` command run on its own after its cover points were changed. In the
-``make formal`` run it was stopped by hand at step 23 of 30, because its earlier reset
-cover point, a reset with bursts in flight followed by a new burst, lies deeper than 30
-steps. The job queue
-tasks are the slowest, and the whole of ``make formal`` is above the 12 minutes aimed at
-for CI on this machine under this load. The ``pmd_pack`` and ``pmd_pack_order`` rows are
-from the same ``sby`` command run on its own for each file, after the drain's fetch
-decision was registered, with the machine loaded about 1 to 2.5 times over. The order
-proof is above the 3 minutes aimed at for a single task.
+``make formal`` runs each task of a proof file as a make target of its own, and all the
+tasks share one make job server of ``FORMAL_JOBS`` jobs (3 unless you set it). Every
+Yosys, solver or simulation process of ``sby`` takes one job, so at most three run at
+once, the number of cores that CI leaves beside ``make coverage``. The tasks named in
+``FORMAL_FIRST`` in the Makefile start first, longest first, and the short tasks fill in
+beside them. ``make formal FORMAL_PROOFS=dv/formal/pmd_pack.sby`` runs the tasks of one
+proof file, and every run ends with each task's result and wall time.
 
-========================= ====== ========= ============
-Task                      Result Wall time Process time
-========================= ====== ========= ============
-``pmd_dma_read_prove``    PASS   17 s      4 s
-``pmd_dma_read_cover``    PASS   352 s     87 s
-``pmd_dma_stream_re``     PASS   16 s      8 s
-``pmd_dma_stream_ch``     PASS   22 s      12 s
-``pmd_dma_stream_cover``  PASS   25 s      15 s
-``pmd_dma_write_prove``   PASS   722 s     280 s
-``pmd_dma_write_axi``     PASS   65 s      21 s
-``pmd_dma_write_cover``   PASS   1263 s    439 s
-``pmd_job_queue_handset`` PASS   930 s     451 s
-``pmd_job_queue_cpe``     PASS   874 s     225 s
-``pmd_job_queue_cover``   PASS   1111 s    549 s
-``pmd_normalize_prove``   PASS   8 s       3 s
-``pmd_normalize_cover``   PASS   46 s      29 s
-``pmd_pack_prove``        PASS   17 s      9 s
-``pmd_pack_cover``        PASS   27 s      24 s
-``pmd_pack_order_prove``  PASS   425 s     414 s
-``pmd_pack_order_cover``  PASS   52 s      39 s
-========================= ====== ========= ============
+The packer order proof and the write proof each hold at depth 2, by plain induction, with
+one lemma that was added for it. In the drain, a fetch is decided only when no RE waits
+at the buffer output or the waiting one is taken, so no read is in flight while an RE
+waits. In the write engine, the retire pulse comes one cycle after the retire of its entry
+and an entry is allocated only while it is free, so the entry that the pulse names is not
+valid in that cycle. Without these lemmas the two proofs needed depth 4 and 3. The write
+engine's AXI task does not use the lemma and passes at depth 2 as it stands.
+
+The job queue and packer order proofs map their small arrays to flops (``memory_map``
+after ``prep``), which changes how the model is encoded for the solver and not its logic.
+With the job queue's four-entry slot arrays as SMT arrays, bitwuzla took about ten times
+as long on each induction, and the packer order induction about half as long again. The
+write proof, tried the same way, was not faster and keeps its arrays. Note that smtbmc
+with yices or boolector used more processor time than bitwuzla on every induction that was
+tried (job queue, packer order), and ``abc pdr`` did not finish the job queue, packer
+order or write proof within 4 to 7 minutes, so every task keeps smtbmc with bitwuzla.
+
+The results below were measured on the shared 8-core machine while two full-top syntheses
+and other builds ran, at a load average of 13 to 19. Each changed task was run by
+``sby -j 1`` from the proof files as they were before these changes and as they are now,
+the two runs side by side or straight after each other. The packer order proof and the job
+queue's CPE and cover tasks are the exceptions, each of their runs made on its own at a
+load average of 13 to 17, 11 to 60 minutes apart. Times are wall time with the processor
+time of the task's processes in parentheses, in seconds. The last column is one run of
+``make formal`` with three jobs. The serial ``make formal`` with two jobs per proof file
+took 2,294 s on this machine in an earlier run and 24 minutes in a CI run. In the last CI
+run, beside the simulations, ``make formal`` took 523 s.
+
+========================= ====== =========== =========== ================
+Task                      Result Before      After       ``make formal``
+========================= ====== =========== =========== ================
+``pmd_dma_read_prove``    PASS   unchanged               6
+``pmd_dma_read_cover``    PASS   102 (80)    57 (37)     68
+``pmd_dma_stream_re``     PASS   unchanged               12
+``pmd_dma_stream_ch``     PASS   unchanged               6
+``pmd_dma_stream_cover``  PASS   4 (3)       4 (3)       5
+``pmd_dma_write_prove``   PASS   434 (264)   406 (236)   489
+``pmd_dma_write_axi``     PASS   30 (15)     30 (14)     30
+``pmd_dma_write_cover``   PASS   627 (447)   373 (248)   483
+``pmd_job_queue_handset`` PASS   408 (219)   51 (20)     37
+``pmd_job_queue_cpe``     PASS   221 (185)   53 (20)     31
+``pmd_job_queue_cover``   PASS   124 (95)    19 (9)      15
+``pmd_normalize_prove``   PASS   unchanged               4
+``pmd_normalize_cover``   PASS   25 (20)     15 (10)     18
+``pmd_pack_prove``        PASS   unchanged               11
+``pmd_pack_cover``        PASS   17 (14)     10 (8)      14
+``pmd_pack_order_prove``  PASS   782 (412)   335 (180)   343
+``pmd_pack_order_cover``  PASS   52 (35)     14 (9)      13
+========================= ====== =========== =========== ================
+
+``make formal`` took 544 s in this run, below the 12 minutes aimed at for CI even at this
+load. The write proof and write cover tasks are now the longest, and the three long tasks
+keep the three jobs busy for most of the run.
 
 Mutants
 -------
@@ -680,8 +718,14 @@ the one that was drawn. ``dv/mutants/run.py --check`` checks the line of every r
 every control and runs nothing. Run it after an RTL change that moves code.
 
 Mutants run side by side, one per CPU and at most six (``MUTANTS_ARGS="--jobs 4"`` sets
-fewer). A mutant that does not build, a test run past 900 s and a proof past 600 s each
-fail the run, and none of them counts as a kill.
+fewer). The rows with a proof or a waiver start first, then the rows of ``test_kbest`` and
+``test_qrd``, because they take longest and would otherwise be left to the end. A mutant
+that does not build, a test run past 900 s and a proof past 1,800 s each fail the run, and
+none of them counts as a kill. Each proof runs eqy on four jobs. The limit was 600 s until
+the M20 proof, whose script proves 600 partitions one net each, ran past it in a CI run on
+a loaded machine. The copies compile through the ccache
+folder of the tree (``build/ccache``), so the Verilator runtime is compiled once for all of
+them.
 
 A handset survivor with an eqy script in ``dv/mutants/equivalence`` must be proved
 equivalent. The script names the reduced parameters it runs at and the reason they are
@@ -724,9 +768,9 @@ M34     ``pmd_qrd_step``  ``<<<`` in place of ``<<`` on an unsigned     NR 2, NT
                           operand
 ======= ================= ============================================= ======================
 
-``make mutants`` with the default six workers ran the 36 rows in 11 minutes on the shared 8-core machine, with
-M40 failing to build, and M42, drawn in its place, was then run alone and killed. The six
-proof rows take 2 to 7 minutes each, proof and control included.
+The results are those of the CI run (see Continuous integration), in which
+``make mutants`` ran all 38 rows with its default six workers. The six proof rows take 2
+to 7 minutes each, proof and control included.
 
 M31 sets ``s1.valid`` of ``pmd_kbest_expand`` in reset. The single beat that follows
 reset carries no start and reaches sorter engines that are idle, so it is dropped. It
@@ -749,8 +793,7 @@ units with ``dv/mutants/draw.py --count 2 --kind control``, which brought the co
 takes a group, and M45 inverts the job ID compare by which ``pmd_ingest`` finds an RE
 packet of a queued job. Both were run alone with ``make mutants MUTANTS_ARGS="--jobs 1
 --only M44 M45"`` and killed by ``test_ingest[handset-random_jobs]`` (32 s and 39 s), M44
-by the context assertion of the RE issue checker and M45 by the cycle watchdog. The other
-36 rows were not run again with them.
+by the context assertion of the RE issue checker and M45 by the cycle watchdog.
 
 Adding rows
 ~~~~~~~~~~~
@@ -771,23 +814,69 @@ M46 M47"``, then add a killing test, a proof or a waiver for each survivor.
 Continuous integration
 ----------------------
 
-``bash .ci/run`` runs ``make lint``, ``make elab``, ``make coverage`` with all but three
-cores, ``make mutants``, and ``make formal`` in the background beside them, and prints the
-seconds since its start at every step. One run on a clean clone with an empty HOME, on the
-8-core machine while nothing else ran, passed in 44 minutes 27 seconds against the 30
-minutes aimed at:
+``bash .ci/run`` installs ccache with the other missing system packages and starts ``make
+formal``, ``make lint`` and ``make elab`` in the background, because each of them uses one
+or two cores. It then runs ``make coverage`` with all but two cores and ``make mutants``,
+and prints the log of each background step once it has waited for it, lint and elaboration
+after the coverage step and the proofs at the end. Every step prints the seconds since the
+start of the run.
+
+The last run passed in 1,485 s (24 minutes 45 seconds) against the 30 minutes aimed at,
+on a clean clone with an empty HOME and an empty compiler cache, on the 8-core machine
+while nothing else ran:
 
 ==================================== ======== ==========================================
 Step                                 Time     Result
 ==================================== ======== ==========================================
-Packages and tool check              4 s
-``make lint``                        37 s     PASS
-``make elab``                        88 s     PASS
-``make coverage`` (5 test jobs)      1,652 s  386 passed, 91.9 % lines, 92.2 % branches,
-                                              152 of 152 required cover points
-``make mutants``                     886 s    31 killed, 6 proved, 1 waived
-``make formal``, in the background   1,430 s  17 tasks PASS, done before the coverage step
+Packages and tool check              5 s
+``make lint``, in the background     75 s     PASS
+``make elab``, in the background     206 s    PASS
+``make coverage`` (6 test jobs)      965 s    386 passed, 91.9 % lines, 92.2 % branches,
+                                              152 of 152 required cover points. The build
+                                              pass took 598 s and the test pass 352 s
+``make mutants``                     515 s    31 killed, 6 proved, 1 waived
+``make formal``, in the background   523 s    17 tasks PASS, done during the coverage step
 ==================================== ======== ==========================================
+
+The run before these changes took 44 minutes 27 seconds, 1,652 s of it in ``make
+coverage``. It ran lint and elaboration ahead of the coverage step, with five test jobs,
+and gave each test file to one worker (``--dist loadfile``), so the CPE top-level file, 44
+cases behind a coverage build of about 12 minutes, ran alone for the last part of the
+coverage step. ``make test`` now distributes the work as follows:
+
+1. A build pass (``PMD_BUILD_ONLY=1``) builds every Verilator model of the suite, one per
+   worker, and runs no simulation. A test item whose model is being built by another worker
+   is skipped at once, and the test files that build no model are left out. The top-level
+   models and the QRD and K-best models are built first, because they take longest.
+2. A test pass deals the test items out one at a time, with at most two waiting at a
+   worker (``--dist load --maxschedchunk 1``). The CPE K-best, QRD and R inversion benches
+   and the handset K-best and R inversion benches, each of which runs for a minute or more
+   as one item, are dealt first, then the top-level cases, and the cases of one file run on
+   every worker.
+
+The order is set in ``dv/tests/conftest.py`` (``BUILD_FIRST`` and ``START_FIRST``).
+
+The runs of one model share its build folder in ``build/sim``. A run takes a lock on the
+folder, and the first run of a pytest session checks or rebuilds the model while the others
+wait for it. Each run writes its own results and coverage files, named after its pytest
+test and cocotb cases, so the coverage merge and the cover point check read the same runs
+as before. The one change is that the ``register_map`` run of
+``test_top_cpe_rams_not_read_while_written`` keeps its own file, where it used to overwrite
+that of ``test_top_cpe[register_map]``, so the hits of that case are counted twice. A
+second configuration under one build name in a session fails its test, because
+its build would replace a model that other workers run. A build that failed once in a
+session fails the other tests of that model at once.
+
+The builds compile through ccache when it is installed, with the cache in ``build/ccache``.
+Every model compiles the same Verilator runtime, which takes most of the build of a small
+unit bench, so only the first model of each set of flags compiles it.
+
+The builds split generated C++ functions at 2,000 statements (``--output-split-cfuncs``).
+A top-level model has one assertion sampling function and one input settle function of
+over 10,000 lines each, and gcc at ``-Os`` takes many times longer on the file that
+holds them than on the same code split into functions. The split does not change the
+simulation. The coverage files of ``random_64qam``, ``selector_full`` and
+``throughput_kbest16`` of the CPE top were equal byte for byte with and without it.
 
 Coverage
 --------
@@ -855,8 +944,10 @@ You can run it alone on a merged file with
 
 The table above is from one full ``make coverage TEST_JOBS=5`` on the default seeds, in
 which 385 tests passed and one known issue failed as expected, before the QRD row-store
-read was gated in reset. The five cases below were added to reach points that the suite
-had missed. Before them, 119 of the then 124 required points were hit.
+read was gated in reset. The CI run (see Continuous integration) gave the same line,
+branch and required point figures with all 386 tests passing. The five cases below were
+added to reach points that the suite had missed. Before them, 119 of the then 124 required
+points were hit.
 
 ======================================== ================== ============================ ========
 Point                                    Build              Case                         Run time
@@ -891,17 +982,16 @@ Gate-level runs
 ``make gate`` and ``make gate-x`` run a netlist written by ``make synth`` and are not part
 of CI. Both take the netlist of ``GATE_TOP`` (``pmd_top_hs`` unless you name another) from
 its synthesis folder, or the file that ``GATE_NETLIST`` names, and fail when there is none.
-The netlist is simulated with the ASAP7 cell models of the flow
-(``$FLOW_HOME/platforms/asap7/verilog/stdcell``) and the macro models of ``dv/macros``,
-without delays.
+The netlist is simulated with the macro models of ``dv/macros``, without delays, and
+its cells are taken from the ASAP7 cell models of the flow
+(``$FLOW_HOME/platforms/asap7/verilog/stdcell``) as each target describes below.
 
 Verilator takes the combinational cells from the flow and the flops, latches and clock
 gate from ``dv/tests/gate/pmd_gate_cells.sv``. With the flow's sequential models, which
 are table primitives, the DMA write engine netlist stopped after its first LLR burst in all
 ten ``test_dma_write`` cases, for every seed tried, while Icarus ran the same netlist and
 testbench like the RTL. Those builds also took 27 minutes and wrote 68 MB of C++, against
-5 minutes and 12 MB with the project's models. Icarus keeps the flow's sequential models,
-which start X.
+5 minutes and 12 MB with the project's models.
 
 ``make gate`` builds the netlist in Verilator and runs it under cocotb tests whose expected
 values come from the model, as at RTL (``dv/tests/gate/gate_tests.py``):
@@ -927,6 +1017,34 @@ testbench keeps its AXI checker on the netlist's ports. The runner leaves out co
 ``--public-flat-rw``, which would keep every net of the netlist, and makes only the
 testbench public (``dv/tests/gate/pmd_gate.vlt``).
 
+A flat Verilator build holds the whole netlist in one process, and the handset netlist
+does not fit in the memory of the build machine that way. ``make gate`` therefore builds
+the handset netlist block by block (``dv/tests/gate/gate_blocks.py``). Every module that
+synthesis kept, and that has 10,000 or more cells in and below it, becomes a block. A block
+is verilated and compiled on its own into a library (Verilator ``--lib-create``), together
+with the smaller modules below it, and the block above it, or the testbench build, takes
+the Verilog wrapper that Verilator writes for the library and links the library. The
+blocks are built children first and largest first, in ``build/sim/gate_blocks``, with
+``GATE_JOBS`` builds at a time (3 unless you set it). Verilator needs about 20 kB a cell,
+so a block is started only while the blocks in their Verilator step hold no more than
+``GATE_CELLS_AT_ONCE`` cells (150,000 unless you set it). Modules whose netlists are the
+same share one library, and a library is reused while its netlist, the wrappers of its
+children, the cell and macro models and the build commands are unchanged, so a new
+netlist rebuilds only the blocks that differ. The DMA netlist is built flat unless you
+set ``PMD_GATE_BLOCKS=1``.
+
+Yosys writes escaped names for the flattened interface ports of a kept module
+(``\in.valid``), which the wrapper would declare as written, so the split gives every
+such port a plain name (``in_valid``) in the module and at its instances, and stops if
+the plain name is already taken. Each wrapper hands the block's inputs to the library
+through a DPI call when one of them changes, evaluates the library at each edge of its
+clocks, and takes the outputs back from both calls. The cells and nets inside a block
+are simulated as in a flat build. The K-best clock gate is a cell of the top module of
+the netlist, so the gated clock is made in the testbench build, as in a flat one. A
+path that leaves a block through a wrapper and comes back reads to Verilator as a
+combinational loop, so the block builds waive ``UNOPTFLAT``, and the scheduler settles
+the loop in more than one pass.
+
 ``make gate-x`` compiles the netlist in Icarus with a testbench of its own
 (``dv/tests/gate/<GATE_TOP>_x_tb.sv``), so every flop, latch and macro output is X at time
 zero. The macro models need no change for this, because their arrays and outputs have no
@@ -935,14 +1053,16 @@ initial value and start X in a four-state simulator. ``rst_n`` is held low for
 control output is checked for a 0 or 1 in the middle of every cycle from the first cycle
 after reset. The interface specification (Reset) gives no minimum length of reset, so the
 run holds it for one edge, the least that a synchronous reset can have. Any unknown value
-is printed with its signal and cycle, and fails the run.
+is printed with its signal and cycle, and fails the run. The testbench also writes every
+output that it checks, in every cycle, to ``trace.txt`` in the run folder.
 
 ==================== ====================================================================
 ``GATE_TOP``         Control outputs checked, and traffic after reset
 ==================== ====================================================================
 ``pmd_top_hs``       ``pready``, ``pslverr``, ``ch_tready``, ``re_tready``, ``llr_tvalid``,
                      ``irq``, and the read data of STATUS. 200 idle cycles, then a read of
-                     STATUS and a write of IRQ_ENABLE, then 8 cycles.
+                     STATUS and a write of IRQ_ENABLE, then 8 cycles. The trace also holds
+                     ``prdata`` and the LLR stream's data, last and user bits.
 ``pmd_dma_syn``      Every AXI valid and ready, ``ring_halt``, ``ring_busy``,
                      ``ring_submit_valid``, ``flush_busy``, ``ch_tvalid``, ``re_tvalid``,
                      ``llr_tready``, ``retired_valid``, ``fault_valid``. 200 idle cycles.
@@ -950,10 +1070,75 @@ is printed with its signal and cycle, and fails the run.
                      idle cycles.
 ==================== ====================================================================
 
+Cell models
+~~~~~~~~~~~
+
+Icarus needs about 10 kB for each cell instance of the flow's models when it compiles a
+netlist, and 3.7 kB when it runs it, so the handset netlist would need about 25 GB to
+compile. Nearly all of it goes to the module instance itself. With every cell written as
+one continuous assignment in a module of its own, a K-best expander of 39,624 cells took
+449 MB to compile and 151 MB to run, against 428 MB and 156 MB with the flow's models.
+``make gate-x`` therefore simulates the flow's cells without their module instances.
+``dv/tests/gate/primitive_netlist.py`` writes a copy of the netlist into the build folder
+in which each instance of a one-output combinational cell is one UDP, and each flop, latch
+and clock gate is its own UDPs and gates inlined, without the nets of the timing checks.
+The script writes the UDPs from the flow's Verilog at run time, so nothing taken from the
+PDK is kept in the repository:
+
+- The table of a combinational cell is its gate network in the flow's model evaluated over
+  0, 1 and X on every input, with the rows whose output is X left out, so the UDP gives X
+  exactly where the flow's model does. A Z input is taken as X by both.
+- A sequential cell keeps the flow's UDPs (``altos_dff``, ``altos_latch`` and their error
+  detectors). Their notifier input never changes without timing checks and stays X, so each
+  is given a variant without that input. The variant keeps only the table rows that accept
+  an X there.
+
+Before the netlist is compiled, a generated testbench compares every cell type in the
+netlist with the flow's model and fails on any difference. It applies every combination of
+0, 1, X and Z to the inputs of a combinational cell, and 20,000 random steps of the four
+values to each input of a sequential one, clock included. It caught both faults planted in
+copies of its inputs: an AOI21 row giving 0 for inputs 1, X and 0, where the flow's model
+gives X, and a flop written as ``always @(posedge CLK) Q <= D``.
+
+``GATE_X_MODELS="flow primitive"`` runs the netlist under both sets of cells and fails
+unless the two traces are equal. With ``GATE_RESET_CYCLES=0`` the testbench never asserts
+``rst_n``, so the run fails, and the traces show where each set of cells carries X through
+a design that was never reset. Both sets of cells gave equal traces on the DMA and RE issue
+netlists, with one reset edge (every control output known) and with none (2,212 and 603
+unknown control values).
+
+Peak resident memory, measured by ``make gate-x GATE_X_MODELS="flow primitive"``:
+
+===================== ========= ============= ============== =========
+Netlist               Cells     Cell models   ``iverilog``   ``vvp``
+===================== ========= ============= ============== =========
+``pmd_dma_syn``       52,839    flow          529 MB         187 MB
+``pmd_dma_syn``       52,839    primitive     185 MB         56 MB
+``pmd_re_issue_syn``  6,895     flow          101 MB         35 MB
+``pmd_re_issue_syn``  6,895     primitive     34 MB          15 MB
+===================== ========= ============= ============== =========
+
+The cost of one more cell was measured on leaf units cut from a handset netlist and
+compiled alone, from 40,000 to 160,000 cells with the flow's models and from 160,000 to
+600,000 with the primitive netlist. It is 10.2 kB in the compile and 3.7 kB in the run
+with the flow's models, and 2.7 kB and 0.72 kB with the primitive netlist. A cut of 1.0
+million cells took 2.76 GB to compile and 0.74 GB to run as a primitive netlist. At these
+rates a handset netlist of 2.39 million cells needs about 6.6 GB to compile and 1.8 GB to
+run as a primitive netlist, against about 24 GB and 9 GB with the flow's models. The
+Icarus options do not cut the memory. ``-gno-specify`` is already the default, and
+``-gspecify`` doubled the memory of both steps on the DMA netlist with the flow's models.
+``-gno-assertions`` and ``vvp -n`` changed nothing.
+
 What the gate-level runs do not cover: timing (the runs have no delays and no SDF), the
 netlist after placement and routing, the bound checkers and cover points, the cases
 listed above that read internal signals, traffic other than the cases named, and an X
-reaching a control output later than 8 cycles after the last access. The reset-from-X
+reaching a control output later than 8 cycles after the last access. In a block build,
+the nets between blocks are passed through the wrappers' DPI calls rather than
+simulated as wires. The reset-from-X
 runs check the control outputs only, and an X held in a data path is not reported until
-it reaches one. The CPE top has not been synthesized for these runs, so its DMA is run
-through its wrapper instead. Results and measured limits are in the README.
+it reaches one. Neither set of cell models runs the timing checks of the flow's models,
+because Icarus leaves them out unless ``-gspecify`` is given. The cell check drives one
+cell at a time, so the order of events between cells in one time step is compared only
+through the traces of whole netlists. The CPE top has not been synthesized for these
+runs, so its DMA is run through its wrapper instead. Results and measured limits are in
+the README.

@@ -49,8 +49,9 @@ ASAP7 and ships in two builds that share one core.
 - Four descriptor slots, descriptor validation with placeholders, in-order completion
   records, packet matching by job ID with resync, abort by job ID of a queued, started or
   running job, fault capture and per-code counters.
-- Arrays above 4,096 bits on the ASAP7 fakeram and fakeregfile macros through the RAM
-  wrappers, with simulation models of the macros in `dv/macros`.
+- Arrays above 4,096 bits on the ASAP7 fakeregfile macros through `pmd_ram_1r1w`, with
+  simulation models of the macros in `dv/macros`. The one-port wrapper `pmd_ram_sp` for the
+  fakeram macros is tested but used by no unit.
 - Register header for software in `sw/pmd_regs.h`.
 
 The arithmetic is bit-true to the arithmetic specification, and the RTL's LLRs equal
@@ -70,7 +71,9 @@ the NumPy fixed-point model's in `dv/model` in both builds.
 
 You need Verilator 5, Yosys with the slang frontend, slang, SymbiYosys, eqy, Verible and
 Python 3.11 with the packages in `dv/requirements.txt`. The OpenROAD flow scripts with
-ASAP7 (`$FLOW_HOME`) are needed for synthesis and layout only.
+ASAP7 (`$FLOW_HOME`) are needed for synthesis and layout only, and Icarus Verilog for
+`make gate-x` only. Where ccache is installed, the simulation models are compiled through
+it.
 
 | Command | What it runs |
 | --- | --- |
@@ -83,6 +86,8 @@ ASAP7 (`$FLOW_HOME`) are needed for synthesis and layout only.
 | `make accuracy` | Uncoded BER of the fixed-point model against the float64 model |
 | `make synth SYNTH_TOP=...` | OpenROAD flow synthesis at 425 MHz on ASAP7, with a per-unit area report |
 | `make unit-bits SYNTH_TOP=...` | Bits in flops, adders, multipliers and macros per unit of a top |
+| `make fanout SYNTH_TOP=...` | Nets with the most loads in a synthesized netlist, by RTL name (also run by `make synth`) |
+| `make synth-timing SYNTH_TOP=... CORNERS=BC` | The timing report of a finished synthesis, again, at the corners named |
 | `make pnr SYNTH_TOP=...` | OpenROAD flow through routing |
 | `make gate GATE_TOP=...` | A netlist of `make synth` under its cocotb tests in Verilator, outside CI |
 | `make gate-x GATE_TOP=...` | A netlist of `make synth` started from X in Icarus, control outputs after reset, outside CI |
@@ -144,18 +149,26 @@ and have not been rerun.
 | `pmd_ram_1r1w`, 32 x 159 on four fakeregfile 32x46 | 6 | +1,429 ps | `make synth SYNTH_TOP=pmd_ram_1r1w SYNTH_PARAMS="DEPTH 32 WIDTH 159"` |
 | `pmd_dma` (CPE), through `syn/pmd_dma_syn.sv` | 52,839 and 4 fakeregfile 64x64, 8,437 um^2 | +464 ps | `make synth SYNTH_TOP=pmd_dma_syn` |
 | `pmd_re_issue` (handset), through `syn/pmd_re_issue_syn.sv` | 6,895 and 8 fakeregfile 128x64, 3,111 um^2 | +1,135 ps | `make synth SYNTH_TOP=pmd_re_issue_syn` |
+| LMMSE bias and LLR scale of the R inversion (handset), through `syn/pmd_rinv_scale_syn.sv` | 8,501, 1,212 um^2 | +915.0 ps | `make synth SYNTH_TOP=pmd_rinv_scale_syn SYNTH_FILES="rtl/pmd_pkg.sv rtl/pmd_rinv_scale.sv syn/pmd_rinv_scale_syn.sv"` |
+| K-best sorter engine of the first level (handset), through `syn/pmd_kbest_sorter_syn.sv` | 22,691, 3,117 um^2 | +1,522.5 ps | `make synth SYNTH_TOP=pmd_kbest_sorter_syn SYNTH_FILES="rtl/pmd_pkg.sv rtl/pmd_kbest_sorter.sv syn/pmd_kbest_sorter_syn.sv"` |
+| K-best expander of the first level (handset), through `syn/pmd_kbest_expand_syn.sv` | 29,856, 4,010 um^2 | +809.8 ps | `make synth SYNTH_TOP=pmd_kbest_expand_syn SYNTH_FILES="rtl/pmd_pkg.sv rtl/pmd_kbest_expand.sv syn/pmd_kbest_expand_syn.sv"` |
 
-Layout through the stock flow, with the same configuration and constraints:
+Layout through the stock flow, with the same configuration and constraints. The port
+delays are timed from the clock pin of one register of the block (Port constraints in the
+microarchitecture document). The rows of `pmd_select`, `pmd_regs` with `pmd_job_queue`,
+`pmd_re_issue` and the QRD tree level were run before that change, with the ports timed
+from the clock port, and have not been rerun.
 
 | Unit | Cells | Router DRC | Setup slack slow / fast | Hold slack slow / fast | Command |
 | --- | --- | --- | --- | --- | --- |
 | `pmd_select` (handset) | 10k | 0, no unrouted net | +603 / +831 ps | +30 / +52 ps | `make pnr SYNTH_TOP=pmd_select_tb CORE_UTILIZATION=30` |
 | `pmd_regs` and `pmd_job_queue` (handset) | 11.8k | 0, no unrouted net | +151 / +578 ps | +37 / +39 ps | `make pnr SYNTH_TOP=pmd_job_queue_tb CORE_UTILIZATION=30` |
-| `pmd_ram_1r1w`, 256 x 128 on four fakeregfile 128x64 | 1.4k and 4 macros | 0, no unrouted net | +1,071 / +1,314 ps | +8.5 / +28 ps | `make pnr SYNTH_TOP=pmd_ram_1r1w SYNTH_PARAMS="DEPTH 256 WIDTH 128" SYNTH_NAME=pmd_ram_1r1w_macro` |
+| `pmd_ram_1r1w`, 256 x 128 on four fakeregfile 128x64 | 301 (1,394 placed) and 4 macros | 0, no unrouted net | +1,179.6 / +1,380.7 ps | +113.8 / +73.8 ps | `make pnr SYNTH_TOP=pmd_ram_1r1w SYNTH_PARAMS="DEPTH 256 WIDTH 128" SYNTH_NAME=pmd_ram_1r1w_macro` |
 | `pmd_re_issue` (handset), RE buffer on eight fakeregfile 128x64 | 6.9k and 8 macros | 0, no unrouted net | +996 / +1,364 ps | +54.5 / +8.6 ps | `make pnr SYNTH_TOP=pmd_re_issue_syn CORE_UTILIZATION=20` |
-| K-best clock gate, `pmd_kbest_gate` and `pmd_clock_gate`, with the enable from a flop | 262 | 0, no unrouted net | +1,342.5 / +1,500.8 ps | +9.8 / +26.9 ps | `make pnr SYNTH_TOP=pmd_clock_gate_syn SYNTH_FILES="rtl/pmd_pkg.sv rtl/pmd_grp_info_if.sv rtl/pmd_kbest_gate.sv rtl/pmd_clock_gate.sv syn/pmd_clock_gate_syn.sv"` |
+| K-best clock gate, `pmd_kbest_gate` and `pmd_clock_gate`, with the enable from a flop | 262 | 0, no unrouted net | +1,511.6 / +1,586.0 ps | +53.3 / +26.5 ps | `make pnr SYNTH_TOP=pmd_clock_gate_syn SYNTH_FILES="rtl/pmd_pkg.sv rtl/pmd_grp_info_if.sv rtl/pmd_kbest_gate.sv rtl/pmd_clock_gate.sv syn/pmd_clock_gate_syn.sv"` |
 | QRD tree level (handset), first level of a column step | 14,727 | 0, no unrouted net | +813.0 / +1,480.8 ps | +43.8 / +25.6 ps | `make pnr SYNTH_TOP=pmd_qrd_level_syn CORE_UTILIZATION=30 SYNTH_FILES="rtl/pmd_pkg.sv rtl/pmd_cordic.sv rtl/pmd_qrd_level.sv syn/pmd_qrd_level_syn.sv"` |
-| QRD row store (CPE), 32 x 579 on 13 fakeregfile 32x46 | 1,199 and 13 macros | not reached, stopped in clock-tree synthesis | not reached | -184.2 ps before hold repair, -131.7 ps where the repair stopped | `make pnr SYNTH_TOP=pmd_qrd_rows_syn CORE_UTILIZATION=15 SYNTH_FILES="rtl/pmd_pkg.sv rtl/pmd_ram_1r1w_tile.sv rtl/pmd_ram_1r1w.sv syn/pmd_qrd_rows_syn.sv"` |
+| QRD row store (CPE), 32 x 579 on 13 fakeregfile 32x46 | 1,199 and 13 macros | 0, no unrouted net | +1,487.3 / +1,579.5 ps | +57.0 / **-0.5 ps**, a miss (known issue 2) | `make pnr SYNTH_TOP=pmd_qrd_rows_syn CORE_UTILIZATION=30 SYNTH_FILES="rtl/pmd_pkg.sv rtl/pmd_ram_1r1w_tile.sv rtl/pmd_ram_1r1w.sv syn/pmd_qrd_rows_syn.sv"` |
+| LMMSE bias and LLR scale of the R inversion (handset) | 8,501 | 0, no unrouted net | +748.9 / +1,534.3 ps | +58.8 / +27.8 ps | `make pnr SYNTH_TOP=pmd_rinv_scale_syn CORE_UTILIZATION=30 SYNTH_FILES="rtl/pmd_pkg.sv rtl/pmd_rinv_scale.sv syn/pmd_rinv_scale_syn.sv"` |
 
 Each run names the unit's sources and its test wrapper in `SYNTH_FILES`, as the unit's
 test lists them. `pmd_dma` has interface ports, so it is synthesized through a flat-port
@@ -218,7 +231,7 @@ python3 syn/pnr_summary.py build/syn/pmd_clock_gate_syn
 ```
 
 `make pnr` also reports the setup and hold slack at the enable of every ICG cell. The
-K-best clock gate's enable check has +2,079.6 / +2,228.5 ps setup and +216.1 / +103.0 ps
+K-best clock gate's enable check has +2,079.8 / +2,228.6 ps setup and +215.9 / +102.9 ps
 hold slack at the slow / fast corner. The enable is one flop of the free-running clock,
 so the depth of the gated clock tree does not enter its launch, but the gated tree in the
 wrapper is two buffers deep and the check must be timed again in a K-best layout, where
@@ -230,9 +243,9 @@ the gate drives a far larger tree.
 | `pmd_regs` and `pmd_job_queue` | whole, together | `dv/tests/unit/pmd_job_queue_tb.sv` |
 | `pmd_re_issue` | whole | `syn/pmd_re_issue_syn.sv` |
 | `pmd_kbest_gate` and `pmd_clock_gate` | whole, together | `syn/pmd_clock_gate_syn.sv` |
-| `pmd_qrd` | by sub-module: one tree level routed, the row store stopped in clock-tree synthesis | `syn/pmd_qrd_level_syn.sv`, `syn/pmd_qrd_rows_syn.sv` |
-| `pmd_rinv` | by sub-module, wrapper of the scale ready, not run | `syn/pmd_rinv_scale_syn.sv` |
-| `pmd_kbest` | by sub-module, wrappers of the expander and one sorter engine ready, not run | `syn/pmd_kbest_expand_syn.sv`, `syn/pmd_kbest_sorter_syn.sv` |
+| `pmd_qrd` | by sub-module: one tree level routed clean, the row store routed with a 0.5 ps hold miss | `syn/pmd_qrd_level_syn.sv`, `syn/pmd_qrd_rows_syn.sv` |
+| `pmd_rinv` | by sub-module: the scale routed clean, the back-substitution and filter not run | `syn/pmd_rinv_scale_syn.sv` |
+| `pmd_kbest` | by sub-module: the expander and one sorter engine synthesized, not laid out | `syn/pmd_kbest_expand_syn.sv`, `syn/pmd_kbest_sorter_syn.sv` |
 | `pmd_ingest`, `pmd_mve`, `pmd_lmmse_llr`, `pmd_list_llr`, `pmd_pack`, `pmd_dma` | not laid out | |
 
 ### Full tops
@@ -241,43 +254,63 @@ the gate drives a far larger tree.
 writes the cells, area and macros of each unit to `unit_area.txt` in its build folder. The
 full tops are mapped with the flow's ABC area script (`ABC_AREA=1`), because a handset run
 with the default speed script was still mapping after 1 hour 50 minutes (known issue 1).
-Slack is for the slow corner, on data pins, before placement and with ideal clocks, and
-the worst path of both tops is the APB read data, from input to output. Both runs were
-made on the RTL in which the QRD reads a finished group only into an empty output
-register (Latencies and intervals in the microarchitecture document). The K-best row
-hand-on that came after them took the CPE from 213 to 188 macros and the handset from 75
-to 71, and it has been measured by `make unit-bits` only, as have the later cuts of the
-RE tag fields and of the handset's DMA-only state, which change no macro count.
+Slack is on data pins, before placement and with ideal clocks. The handset row is of the
+shipped RTL. The CPE row is of an earlier RTL, before the K-best row hand-on (which took
+the CPE from 213 to 188 macros in `make unit-bits`), the pipelined ready and enable nets
+of the Timing section in the microarchitecture document, and the cuts of the RE tag
+fields and of the DMA-only state, and the CPE has not been synthesized since (known
+issue 1).
 
-| Top | Cells | Area (um^2) | Macros | Worst setup slack | Run time, peak memory | Measured by |
-| --- | ---: | ---: | ---: | --- | --- | --- |
-| `pmd_top_hs` | 2,419,383 | 306,739 | 75 | +480.4 ps | 1 h 53 min, 9.6 GB | `make synth SYNTH_TOP=pmd_top_hs ABC_AREA=1` |
-| `pmd_top_cpe` | 3,848,234 | 510,294 | 213 | +412.9 ps | 2 h 43 min, 12.1 GB | `make synth SYNTH_TOP=pmd_top_cpe ABC_AREA=1 CORNERS=WC` |
+| Top | Cells | Area (um^2) | Macros | Worst setup slack, slow corner | Worst hold slack, fast corner | Run time, peak memory | Measured by |
+| --- | ---: | ---: | ---: | --- | --- | --- | --- |
+| `pmd_top_hs` | 2,384,321 | 301,623 | 71 | +480.4 ps | -2.0 ps | 3 h 23 min on the shared machine, 10.4 GB | `make synth SYNTH_TOP=pmd_top_hs ABC_AREA=1` |
+| `pmd_top_cpe`, earlier RTL | 3,848,234 | 510,294 | 213 | +412.9 ps | not timed | 2 h 43 min, 12.1 GB | `make synth SYNTH_TOP=pmd_top_cpe ABC_AREA=1 CORNERS=WC` |
 
-The handset run also timed the fast corner, where the worst hold slack is -2.0 ps into
-the data pin of an LMMSE LLR store macro, before any clock tree or hold repair. The CPE
-run times the slow corner only (known issue 1).
+The worst setup path of both tops is the APB read data, from input to output, at
+`prdata`. The handset's worst hold path at the fast corner ends at a data pin of an LMMSE
+LLR store macro (`u_core.u_lmmse_llr/u_group_store`), whose Liberty view asks for 50 ps of
+hold. That miss is before any clock tree or hold repair, which the layout flow adds. At the
+slow corner the same pin has +47.8 ps. For a CPE run that can time only the slow corner on
+this machine, `make synth-timing SYNTH_TOP=pmd_top_cpe CORNERS=BC` times the fast corner
+on the same netlist in a second OpenSTA run.
 
-Cells and area per unit of the same runs, from the synthesized hierarchy. The DMA row
-adds up its kept modules. The share is of the top's area, and the rest of the area is
-the glue logic of the tops and the core.
+The nets with the most loads in the handset netlist, from `make fanout
+SYNTH_TOP=pmd_top_hs`, which `make synth` runs after synthesis. Loads are counted through
+buffers and across the kept hierarchy, per bit, and a net without an RTL name is named by
+the cells that drive it. The clocks, 80,163 loads on `clk` and 148,855 on the gated
+K-best clock, are left out. The microarchitecture document (Timing) gives the reason each
+of these nets is kept.
+
+| Net | Instance | Loads |
+| --- | --- | ---: |
+| `fetch_column[0]`, `[3]` and `[6]` of the QRD steps | `u_core.u_qrd` | 3,897 each |
+| `link_next_ctx[20]`, the `next_ctx` output of a K-best level | `u_core.u_kbest` | 2,471 |
+| `fetch_column[1]`, `[4]` and `[7]` | `u_core.u_qrd` | 2,001 each |
+| `!(in.ready && in.valid)`, the input register enable | `u_core.u_rinv` | 1,637 |
+| `link_next_ctx[10]` | `u_core.u_kbest` | 1,618 |
+| `!read_address[0]` of a K-best row store | `u_core.u_kbest.g_level[3].g_store.u_row_store` | 1,595 |
+
+Cells and area per unit, from the synthesized hierarchy. The handset columns are of the
+shipped RTL and the CPE columns of the earlier CPE run. The DMA row adds up its kept
+modules. The share is of the top's area, and the rest of the area is the glue logic of
+the tops and the core.
 
 | Unit | Handset cells | Area (um^2) | Macros | Share | CPE cells | Area (um^2) | Macros | Share |
 | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: |
-| `pmd_kbest` | 1,396,280 | 174,651 | 8 | 56.9 % | 1,572,204 | 202,662 | 52 | 39.7 % |
-| `pmd_qrd` | 476,996 | 62,543 | 28 | 20.4 % | 1,430,975 | 191,773 | 104 | 37.6 % |
-| `pmd_rinv` | 155,072 | 17,918 | 0 | 5.8 % | 213,904 | 26,927 | 0 | 5.3 % |
-| `pmd_mve` | 87,217 | 11,278 | 16 | 3.7 % | 182,138 | 23,660 | 10 | 4.6 % |
-| `pmd_list_llr` | 82,893 | 9,810 | 0 | 3.2 % | 91,440 | 10,862 | 0 | 2.1 % |
-| `pmd_pack` | 65,490 | 9,256 | 10 | 3.0 % | 79,525 | 12,012 | 18 | 2.4 % |
-| `pmd_lmmse_llr` | 78,390 | 9,266 | 5 | 3.0 % | 81,308 | 10,072 | 9 | 2.0 % |
-| `pmd_ingest` | 46,141 | 5,450 | 0 | 1.8 % | 79,338 | 9,795 | 0 | 1.9 % |
-| `pmd_re_issue` | 7,071 | 3,142 | 8 | 1.0 % | 10,183 | 5,736 | 16 | 1.1 % |
-| `pmd_select` | 9,484 | 1,515 | 0 | 0.5 % | 33,699 | 5,536 | 0 | 1.1 % |
+| `pmd_kbest` | 1,368,032 | 170,104 | 4 | 56.4 % | 1,572,204 | 202,662 | 52 | 39.7 % |
+| `pmd_qrd` | 474,527 | 62,327 | 28 | 20.7 % | 1,430,975 | 191,773 | 104 | 37.6 % |
+| `pmd_rinv` | 154,092 | 17,839 | 0 | 5.9 % | 213,904 | 26,927 | 0 | 5.3 % |
+| `pmd_mve` | 88,484 | 11,366 | 16 | 3.8 % | 182,138 | 23,660 | 10 | 4.6 % |
+| `pmd_list_llr` | 82,120 | 9,705 | 0 | 3.2 % | 91,440 | 10,862 | 0 | 2.1 % |
+| `pmd_lmmse_llr` | 77,416 | 9,188 | 5 | 3.0 % | 81,308 | 10,072 | 9 | 2.0 % |
+| `pmd_pack` | 61,340 | 8,870 | 10 | 2.9 % | 79,525 | 12,012 | 18 | 2.4 % |
+| `pmd_ingest` | 46,383 | 5,491 | 0 | 1.8 % | 79,338 | 9,795 | 0 | 1.9 % |
+| `pmd_re_issue` | 7,771 | 3,267 | 8 | 1.1 % | 10,183 | 5,736 | 16 | 1.1 % |
+| `pmd_select` | 9,586 | 1,525 | 0 | 0.5 % | 33,699 | 5,536 | 0 | 1.1 % |
 | `pmd_regs` | 11,507 | 1,506 | 0 | 0.5 % | 12,633 | 1,639 | 0 | 0.3 % |
-| `pmd_job_queue` | 2,834 | 403 | 0 | 0.1 % | 5,464 | 885 | 0 | 0.2 % |
+| `pmd_job_queue` | 2,874 | 407 | 0 | 0.1 % | 5,464 | 885 | 0 | 0.2 % |
 | `pmd_dma` |  |  |  |  | 54,779 | 8,638 | 4 | 1.7 % |
-| Whole top | 2,419,383 | 306,739 | 75 | 100 % | 3,848,234 | 510,294 | 213 | 100 % |
+| Whole top | 2,384,321 | 301,623 | 71 | 100 % | 3,848,234 | 510,294 | 213 | 100 % |
 
 The bits that each unit keeps, measured by `make unit-bits SYNTH_TOP=pmd_top_hs` and
 `make unit-bits SYNTH_TOP=pmd_top_cpe` on the elaborated netlist that synthesis starts
@@ -302,7 +335,7 @@ share is of all bits in flops.
 | `pmd_dma` |  |  |  |  |  | 10,340 | 879 | 8 | 4 | 2.4 % |
 | Whole top | 235,985 | 83,245 | 231 | 71 | 100 % | 431,252 | 136,070 | 439 | 188 | 100 % |
 
-`doc/design.rst` (Area by unit) explains the largest items and lists the area that no
+The microarchitecture document (Area by unit) explains the largest items and lists the area that no
 throughput figure needs.
 
 ### Gate-level runs
@@ -315,10 +348,14 @@ ran. Memory is the peak resident size of the largest process.
 | Netlist | Run | Result | Time, peak memory | Command |
 | --- | --- | --- | --- | --- |
 | `pmd_dma` through `syn/pmd_dma_syn.sv` (52,839 cells with 4 macros) | `test_dma_read`, the 7 of 11 cases that need no internal signal, and `test_dma_write`, all 10 cases | 17 passed | 5.0 min for both builds and runs, 0.96 GB (Verilator 2.3 min and 0.93 GB a build) | `make gate GATE_TOP=pmd_dma_syn` |
-| the same | from X, 1 reset cycle, 200 idle cycles | every control output known | 1 min 34 s, 0.53 GB | `make gate-x GATE_TOP=pmd_dma_syn` |
-| `pmd_re_issue` through `syn/pmd_re_issue_syn.sv` (6,895 cells with 8 macros) | from X, 1 reset cycle, 200 idle cycles | every control output known | 9 s, 0.09 GB | `make gate-x GATE_TOP=pmd_re_issue_syn` |
-| `pmd_top_hs` with `ABC_AREA=1` (2.4 million cells) | `test_top_hs[lmmse_then_kbest16]` | not built (known issue 18): Verilator ran out of memory at a 9 GB limit | 1 min 39 s to 9.4 GB | `make gate` under `prlimit --as` of 9 GB |
-| the same | from X, 1 reset cycle, 200 idle cycles, an APB read and write | not loaded (known issue 18): the Icarus compile ran out of memory at an 8 GB limit, and a second compile was stopped at 13.3 GB, still compiling, when the machine had no memory left | 1 min 54 s to 8.0 GB, 2 min 51 s to 13.3 GB | `make gate-x` under `prlimit --as` of 8 GB and 13 GB |
+| the same | from X, 1 reset cycle, 200 idle cycles, with the flow's cell models and with the primitive netlist | every control output known under both, traces equal | flow models: compile 10 s and 0.53 GB, run 15 s and 0.19 GB. Primitive netlist: compile 5 s and 0.18 GB, run 6 s and 0.06 GB | `make gate-x GATE_TOP=pmd_dma_syn GATE_X_MODELS="flow primitive"` |
+| the same | from X, never reset | 2,212 unknown control values under both, traces equal, so the run fails as it must | under 1 min | `make gate-x GATE_TOP=pmd_dma_syn GATE_X_MODELS="flow primitive" GATE_RESET_CYCLES=0` |
+| `pmd_re_issue` through `syn/pmd_re_issue_syn.sv` (6,895 cells with 8 macros) | from X, 1 reset cycle, 200 idle cycles, both cell sets | every control output known under both, traces equal | 9 s for both, primitive compile 0.03 GB | `make gate-x GATE_TOP=pmd_re_issue_syn GATE_X_MODELS="flow primitive"` |
+| the same | from X, never reset | 603 unknown control values under both, traces equal, so the run fails as it must | 9 s | `make gate-x GATE_TOP=pmd_re_issue_syn GATE_X_MODELS="flow primitive" GATE_RESET_CYCLES=0` |
+| `pmd_top_hs` with `ABC_AREA=1`, shipped RTL (2,384,250 cells of 69 types with 71 macros) | from X, 1 reset cycle, 200 idle cycles, an APB read and an APB write, primitive netlist | every control output known for the 214 cycles after reset | 5 min 19 s: rewrite 73 s, compile 140 s and 6.8 GB, run 104 s and 1.8 GB | `make gate-x GATE_TOP=pmd_top_hs` after `make synth SYNTH_TOP=pmd_top_hs ABC_AREA=1` |
+| the same, built as block libraries | `test_top_hs[lmmse_then_kbest16]` in Verilator | passed: 4 frames bit-exact, detectors LMMSE, LMMSE, K-best, K-best, registers and completion records equal | 50 min 13 s with 34 of its libraries reused from a run on an earlier netlist, 1.90 GB (the `pmd_mve` block) | `make gate GATE_TOP=pmd_top_hs GATE_JOBS=7 GATE_CELLS_AT_ONCE=200000` |
+| a copy of the same with one cell of the LLR output changed (`AO21x1` to `OA21x2` at `llr_tdata[59]`), a deliberate test fault | the same | failed as it must: 4 frames differ | 5 min 17 s, 0.57 GB | the same, with `GATE_NETLIST` naming the copy |
+| `pmd_dma` through `syn/pmd_dma_syn.sv`, built as 4 block libraries | the 17 DMA cases | 17 passed | 14 min 24 s, 0.40 GB | `PMD_GATE_BLOCKS=1 make gate GATE_TOP=pmd_dma_syn GATE_JOBS=2` |
 
 Each DMA run names the netlist of `make synth SYNTH_TOP=pmd_dma_syn` with these files,
 the DMA files of `rtl/pmd_cpe.f` with the package, the interfaces and the RAM wrapper:
@@ -332,15 +369,22 @@ make synth SYNTH_TOP=pmd_dma_syn SYNTH_FILES="rtl/pmd_pkg.sv $(ls rtl/pmd_*_if.s
   rtl/pmd_axi_write_port.sv rtl/pmd_axi_read_port.sv syn/pmd_dma_syn.sv"
 ```
 
-The CPE top was not synthesized for these runs, because its synthesis takes about 2 h 43
-min and 12 GB (full-top table above), so its DMA is run through the wrapper. With the
-flow's table-primitive flop models, the Verilator build of the DMA netlist took 27 minutes,
-needed 1.35 GB and wrote 68 MB of C++, and the write engine stopped after its first burst
-(verification document, Gate-level runs). The handset netlist has 46 times the DMA's
-cells. At the DMA's rates, its Verilator build would need about 40 GB and its Icarus
-compile about 23 GB, so neither is expected to fit in 20 GB. These are extrapolations. On the
-handset netlist itself, the Icarus compile grew to 13.3 GB in under 3 minutes before it
-was stopped, because the shared machine had no memory left.
+The CPE top was not synthesized on the shipped RTL (known issue 1), so its DMA is run
+through the wrapper. With the flow's table-primitive flop models, the Verilator build of
+the DMA netlist took 27 minutes, needed 1.35 GB and wrote 68 MB of C++, and the write
+engine stopped after its first burst (verification document, Gate-level runs).
+
+With the flow's cell models, the Icarus compile needs about 10 kB per cell, about 24 GB
+for the handset, and an earlier compile of the handset netlist was stopped at 13.3 GB.
+`make gate-x` therefore rewrites the netlist into primitives first
+(`dv/tests/gate/primitive_netlist.py`, into the build folder, from the flow's installed
+models). Every combinational cell becomes one UDP whose table is the flow's gate network
+evaluated over 0, 1 and X, and the flops, latches and clock gate are the flow's own UDPs
+without their timing-check nets. Before the netlist compiles, a generated testbench
+compares every cell type used with the flow's model, exhaustively over 0, 1, X and Z for
+the combinational cells and over 20,000 random steps for the sequential ones. The whole
+traces of both cell sets are compared on the DMA and RE issue netlists only, because the
+handset does not compile with the flow's models in the memory allowed.
 
 ## Known issues
 
@@ -352,50 +396,53 @@ The test suite passes with these items open. Each has its reason.
    inversion's input ready passed through the selector into the QRD's output handshake,
    where it chose the read enable of all 104 row-store macros (design review finding
    AR4). The QRD now reads a group only into an empty output register, and the rerun
-   has +412.9 ps. The CPE run needs `CORNERS=WC`, because its timing step with both
-   corners ran out of memory under an 11 GB limit on virtual memory, so its hold at the
-   fast corner has not been timed. Neither top has been placed (known issues 2 and 16).
+   has +412.9 ps. The CPE has not been synthesized since on the shipped RTL. Its last run
+   was stopped after 2 h 15 min, at the 61st of its modules' ABC mappings, because the
+   shared machine ran it at less than half of one core. Its timing step with both corners
+   ran out of memory under an 11 GB limit on virtual memory, so its hold at the fast
+   corner has not been timed, and `make synth-timing SYNTH_TOP=pmd_top_cpe CORNERS=BC`
+   exists for that. The handset's worst hold slack at the fast corner is -2.0 ps, before
+   any clock tree or hold repair. Neither top has been placed (known issues 2 and 16).
 2. Layout: `pmd_select`, the register file with the job queue, one RAM wrapper on four
-   macros, `pmd_re_issue` with the eight macros of its RE buffer, the K-best clock gate
-   and one QRD tree level have been laid out (see the layout table). The tree level's
-   detailed routing took about 85 minutes and peaked at 5.2 GB while other builds ran. The
-   RE issue is the only unit with macros and logic together that has been routed. `make
-   pnr` of `pmd_lmmse_llr_tb` reached detailed routing and was killed when the machine ran
-   out of memory while other builds ran. `pmd_qrd`, `pmd_kbest`, `pmd_mve`, `pmd_pack`,
-   `pmd_lmmse_llr`, `pmd_rinv`, `pmd_ingest` and `pmd_list_llr` have not been laid out
-   whole, and the gate-level simulation of a routed netlist has not been run. The QRD row
-   store stopped in clock-tree synthesis in both of its attempts, first with its write
-   data straight from the input ports (`make pnr SYNTH_TOP=pmd_ram_1r1w
-   SYNTH_PARAMS="DEPTH 32 WIDTH 579" SYNTH_NAME=pmd_ram_1r1w_rows CORE_UTILIZATION=15`,
-   hold missed at the macro pins by up to 293 ps, and at 40 % utilization the macro placer
-   found no room for the 13 macros), then through `syn/pmd_qrd_rows_syn.sv` with every
-   port on a flop. The flops move the miss to themselves and do not remove it. The
-   constraints time an input port against the ideal clock at 118 ps minimum delay, while
-   the flop behind it sees the propagated clock tree. At 15 % utilization the register
-   tree is balanced to the macro clock pins, and a timing report after the clock-tree
-   step, before hold repair, gives 135 to 296 ps insertion delay at the slow corner, so
-   591 input flops miss hold by up to 182.2 ps (slow) and 97.4 ps (fast). The repair
-   stopped at the flow's buffer limit after 976 buffers at -131.7 ps. The miss comes from
-   the port model, not from the row store's own paths, so any unit that is laid out alone
-   with several hundred input bits behind a deep clock tree will meet it. The wrappers of
-   the R inversion's scale and of the K-best expander and sorter engine lint clean and
-   have not been laid out.
-3. Arrays above 4,096 bits are on the ASAP7 fakeram and fakeregfile macros, but the
+   macros, `pmd_re_issue` with the eight macros of its RE buffer, the K-best clock gate,
+   one QRD tree level, the QRD row store and the R inversion's scale have been laid out
+   (see the layout table). The RE issue is the only unit with macros and logic together
+   that has been routed whole. `pmd_qrd`, `pmd_kbest`, `pmd_mve`, `pmd_pack`,
+   `pmd_lmmse_llr`, `pmd_rinv`, `pmd_ingest`, `pmd_list_llr` and the CPE's `pmd_dma` and
+   `pmd_select` have not been laid out whole, the K-best expander and sorter engine have
+   been synthesized through their wrappers but not laid out, and the gate-level
+   simulation of a routed netlist has not been run. The QRD row store
+   (`syn/pmd_qrd_rows_syn.sv`, CPE size) misses hold by 0.5 ps at the fast corner, at
+   one macro write-data pin, after two attempts. Its earlier runs stopped in clock-tree
+   synthesis because the constraints timed every port from the ideal clock while the
+   input flops sat behind 222 to 301 ps (slow corner) and 135 to 198 ps (fast corner) of
+   clock tree. The ports are now timed from the clock pin of one register of the block.
+   The macros need 50 ps of hold, and the tree reaches them after the flops that write
+   them, so the repair adds 827 hold buffers on estimated parasitics and one pin ends
+   0.5 ps short after routing. With a 5 ps repair margin (`HOLD_SLACK_MARGIN=5`) the
+   repair stopped at the flow's buffer limit after 847 buffers. Clocking the macros
+   ahead of the registers (`-delay_buffer_derate 0` through `CTS_ARGS`) has not been
+   tried. The register that the ports are timed from is the first that the tool lists,
+   so the port model is off by up to the block's own skew (44 and 37 ps in the row
+   store), and no clock uncertainty is set. The runs of `pmd_select`, the register file
+   with the job queue, `pmd_re_issue` and the QRD tree level were timed with the ports
+   against the clock port and have not been rerun.
+3. Arrays above 4,096 bits are on the ASAP7 fakeregfile macros, but the
    packer's group fields, the RE issue's context copy and the narrower K-best row stores
    stay in flops because each is 4,096 bits or fewer (see Storage in the
    microarchitecture document). The macro models in `dv/macros` return the old word when
    a read meets a write of the same word, a case that the macros' Liberty views do not
    define. The RAM checker fails a simulation in which a `pmd_ram_1r1w` reads the word
    that it writes in the same cycle.
-4. Area is far above the review's estimate. The handset synthesizes to 306,739 um^2 and
-   the CPE to 510,294 um^2, and 61 % of the handset's bits in flops are in the K-best
-   levels (see the full-top results). Every item of area that the microarchitecture
-   document lists as having no throughput reason has been cut. The last one moved the
+4. Area is far above the review's estimate. The handset synthesizes to 301,623 um^2 and
+   the CPE, on an earlier RTL, to 510,294 um^2, and 61 % of the handset's bits in flops
+   are in the K-best levels (see the full-top results). Every item of area that the microarchitecture
+   document lists as having no throughput reason has been cut. The last but one moved the
    layer count and modulation of a group into the RE tag, which removed four 32-entry
    copies of 800 bits together but made every register and queue entry that holds a tag
    6 bits wider. It saved 368 bits in flops in the handset and 373 in the CPE, as
    measured by `make unit-bits SYNTH_TOP=pmd_top_hs` and `make unit-bits
-   SYNTH_TOP=pmd_top_cpe`, and no full-top synthesis has been run since.
+   SYNTH_TOP=pmd_top_cpe`. The handset figure is of the shipped RTL.
 5. `make synth` keeps the units as modules so that it can report each unit's cells and
    area, and constants do not cross a kept module boundary. The handset's ingest with its
    normalizer, packer, register file and job queue therefore leave out their DMA logic by
@@ -411,10 +458,11 @@ The test suite passes with these items open. Each has its reason.
    word in the cycle after it was written, in every build but the RAM benches. The MVE
    reading a group's parameters in the cycle after their broadcast was reached in no top
    run and is listed as unreachable there, which rests on those runs and not on a proof.
-   The QRD holding a group in all 16 of its
-   slots is reached only by `test_qrd` every_slot_held. From the ports it cannot be
-   reached, because only the R inversion holds the QRD output and it takes groups faster
-   than the QRD delivers them. A hit is counted per checker and build, so a checker
+   The QRD holding a group in all 16 of its slots is reached only by `test_qrd`
+   every_slot_held. It has not been reached from the ports. In the handset the R
+   inversion takes groups faster than the QRD delivers them, and in the CPE ingest feeds
+   the QRD faster than the group period only until the RE buffer fills, too short a time
+   for the QRD to fill its 16 slots (at most 11 in `selector_full`). A hit is counted per checker and build, so a checker
    instance that never reaches a point is hidden by another instance of the same build
    that does.
 7. Six mutants are proved equivalent by eqy at reduced array sizes (NR 2 and NT_MAX 2 or
@@ -462,17 +510,18 @@ The test suite passes with these items open. Each has its reason.
     with the packer's group table and the RE issue modeled in the harness, so the
     converters' write order into the reorder buffer and the tags that the detectors deliver
     are checked in simulation only. The context proofs and the packer's formal harnesses are
-    of the handset build. `make formal` took 24 minutes in the last CI run, beside the
-    simulations, above the 12 minutes aimed at, and the job queue proof takes about half
-    of it (see Proofs in the verification document for each task's time).
-16. The wide ready, valid and enable nets that the Timing section of the
-    microarchitecture document lists are now driven from flops: the R inversion's and the
-    selector's input readies, a store enable per unit for the parameter broadcast, the
-    K-best clock-gate enable and the packer's reorder-buffer read enables. Neither full top
-    has been synthesized again since these changes, so their timing is not measured, and
-    no full top has been placed. The RE issue still decides each issue in the cycle in
-    which it reads the RE buffer's macros, which the unit alone routes with +54.5 ps of
-    setup slack.
+    of the handset build.
+16. The nets that the Timing section of the microarchitecture document marks as fixed are
+    now driven from flops: the R inversion's and the selector's input readies, a store
+    enable per unit for the parameter broadcast, the K-best clock-gate enable and the
+    packer's reorder-buffer read enables. The handset synthesized on this RTL with +480.4
+    ps of setup slack at the slow corner, the same worst path as before. In its netlist
+    the nets above 2,000 loads are the column selects of the QRD steps (3,897 loads) and
+    the context outputs of the K-best levels (2,471), both mux selects one or two gates
+    from flops, which the Timing section keeps until those units are laid out. The CPE
+    has not been synthesized on this RTL (known issue 1), and no full top has been
+    placed. The RE issue still decides each issue in the cycle in which it reads the RE
+    buffer's macros, which the unit alone routes with +54.5 ps of setup slack.
 17. At the first reset edge the control flops still hold their power-up values, and a
     `pmd_ram_1r1w` whose read and write enables are decoded from them can read the word
     it writes in that cycle. The read data is never used, but the macros leave that read
@@ -481,19 +530,22 @@ The test suite passes with these items open. Each has its reason.
     matrix-vector engine, the packer's reorder buffer, the QRD steps' column buffers and
     the RE issue's buffers do not. The top and unit runs at their fixed seeds show no
     such read in them. Other seeds were not run.
-18. The synthesized handset netlist has not passed `make gate` or `make gate-x`, so the
-    release checks of a top-level test on the netlist and of a reset from X are unmet.
-    The Icarus compile of the netlist was stopped at 13.3 GB, still compiling, because
-    the shared machine had no memory left, and the Verilator build ran out of memory at a
-    limit of 9 GB. Neither was tried with the 20 GB that the check allows. The gate-level
-    runs have passed on the DMA and RE issue netlists only, through their wrappers
-    (Gate-level runs in the verification document). The CPE top has not been synthesized
-    for them.
+18. The synthesized handset netlist passes `make gate-x`: started from X, every control
+    output is known from the first cycle after one reset edge, through 200 idle cycles, an
+    APB read and an APB write. The run uses the primitive netlist, whose cells are checked
+    one by one against the flow's models, and the whole traces of both cell sets have been
+    compared on the DMA and RE issue netlists only. The check holds reset for one edge,
+    because the specification gives no reset length, and it covers control outputs only,
+    so `llr_tdata`, `llr_tlast` and `llr_tuser` stay X while `llr_tvalid` is low. The same
+    netlist passes `make gate` with `test_top_hs[lmmse_then_kbest16]`. Verilator needs
+    about 21 kB a cell, about 50 GB for the handset netlist built flat (an extrapolation),
+    so `make gate` builds it as 82 block libraries, one per kept module of 10,000 cells or
+    more, and the nets between blocks pass through the libraries' DPI wrappers rather than
+    being simulated as wires. The run took 50 minutes with 34 libraries reused from an
+    earlier netlist, and a build from scratch has not been timed. Neither run has a
+    routed netlist or delays.
+    The CPE top has not been synthesized for these runs (known issue 1).
 19. The K-best clock gate opens for a K-best group at the R inversion's input, 75 to 78
     cycles in the handset and 273 to 280 in the CPE before the group's parameter
     broadcast, so the gated domain is clocked with nothing to do for that time (design
     review finding AR7). Its power has not been estimated.
-20. `bash .ci/run` took 44 minutes 27 seconds on this 8-core machine, above the 30
-    minutes aimed at: `make coverage` 27.5 minutes, `make mutants` 15 minutes, and
-    `make formal` 24 minutes beside them (Continuous integration in the verification
-    document).
