@@ -58,12 +58,14 @@ endef
 
 # Physical design settings. SYNTH_PARAMS overrides top parameters as name
 # and value pairs ("DEPTH 16 WIDTH 8"), and SYNTH_NAME keeps such a run apart.
+# FLOW_CORES is the flow's thread count for placement and routing.
 SYNTH_TOP ?=
 SYNTH_FILES ?=
 SYNTH_PARAMS ?=
 SYNTH_NAME ?= $(SYNTH_TOP)
+FLOW_CORES ?= 2
 FLOW_MAKE = $(MAKE) --no-print-directory -C $(FLOW_HOME) \
-	NUM_CORES=2 \
+	NUM_CORES=$(FLOW_CORES) \
 	DESIGN_CONFIG=$(abspath syn/config.mk) \
 	DESIGN_NAME=$(SYNTH_TOP) \
 	VERILOG_TOP_PARAMS="$(SYNTH_PARAMS)" \
