@@ -470,75 +470,105 @@ after it. Each cover task reaches a reset with traffic in flight followed by new
 (``c_read_after_reset``, ``c_packet_after_reset``, ``c_write_after_reset``,
 ``c_record_after_reset`` and ``c_context_after_reset``).
 
-====================== ========================== ===== ============================================
-Proof                  Unit and sizes             Depth Properties
-====================== ========================== ===== ============================================
-``pmd_job_queue.sby``  ``pmd_job_queue``, handset 2     Every accepted submit yields exactly one
-                       without the DMA and CPE          completion record, in submit order, with its
-                                                        code and bad-group count. The oldest job's
-                                                        record is pushed in the cycle after it
-                                                        becomes eligible
-``pmd_normalize.sby``  ``pmd_normalize`` (the     2     A context is allocated only while it is
-                       context allocator of             free, in order, and at most 32 are held. Its
-                       ingest), handset, 32             count of held contexts matches the contexts
-                       contexts                         broadcast and not yet freed, also when a
-                                                        malformed group takes one
-``pmd_pack.sby``       ``pmd_pack``, handset, 32  2     The packer frees only a context that it
-                       contexts                         holds, the oldest one, after that group's
-                                                        status beat has left, also for an ABORTED or
-                                                        malformed group. The contexts from the next
-                                                        to be freed up to the group being drained
-                                                        are held
-``pmd_pack_order.sby`` ``pmd_pack_drain``,        2     Every reorder-buffer read is the next RE of
-                       handset, 32 contexts,            the group at the drain, in RE order, at the
-                       64-entry reorder buffer,         seq that the issue gave it. A group closes
-                       groups of 1 to 48 REs            after exactly its RE count of reads, none
-                                                        for a malformed group and exactly the REs
-                                                        issued to it when it is cut by an abort.
-                                                        Unless cut, every RE was appended and the
-                                                        group's bytes fill exactly its data beats.
-                                                        Every data beat of a group leaves before
-                                                        its status beat, and none is lost unless
-                                                        the status is ABORTED
-``pmd_dma_write.sby``  ``pmd_dma_write``, four    2     Every group opened retires exactly once, in
-                       entries, 64-word buffer          group order, never before its status block's
-                                                        write response and within one cycle once
-                                                        that response and the core's status pulse
-                                                        are in. Its code is BUS_ERROR after any
-                                                        error response unless it is ABORTED.
-                                                        ``pending`` of a slot is set from the
-                                                        group's status pulse through its retire
-                                                        pulse. A status block is sent once, after
-                                                        every LLR burst of its group has its
-                                                        response, and every response matches a
-                                                        burst. The AXI write rules below, in a task
-                                                        of their own (``axi``)
-``pmd_dma_read.sby``   ``pmd_dma_read`` with both 4     Every address request is the oldest reserved
-                       streams                          burst with its length, every beat is written
-                                                        to the stream that reserved its burst, at
-                                                        most 8 bursts are reserved or in flight, a
-                                                        burst is reserved only within the buffer's
-                                                        room and never during an abort drain, and a
-                                                        packet is queued only with room. The drain
-                                                        ends only once both streams are empty and
-                                                        every read was answered, and then in the
-                                                        next cycle. The AXI read address rules below
-``pmd_dma_stream.sby`` ``pmd_dma_stream``, RE (64 8     Every packet offered to ingest has a header
-                       beats, packets up to 96)         of its stream's type, exactly the header's
-                       and channel (32 beats,           count of payload beats and ``tlast`` on the
-                       packets up to 16)                last one, also when an abort cuts it short.
-                                                        An offered beat is held until taken. The
-                                                        buffer is never over-committed and no beat
-                                                        arrives without space reserved for it. A cut
-                                                        stream with every read answered drains
-                                                        within its bound
-====================== ========================== ===== ============================================
+======================== ========================== ===== ============================================
+Proof                    Unit and sizes             Depth Properties
+======================== ========================== ===== ============================================
+``pmd_job_queue.sby``    ``pmd_job_queue``, handset 2     Every accepted submit yields exactly one
+                         without the DMA and CPE          completion record, in submit order, with its
+                                                          code and bad-group count. The oldest job's
+                                                          record is pushed in the cycle after it
+                                                          becomes eligible
+``pmd_normalize.sby``    ``pmd_normalize`` (the     2     A context is allocated only while it is
+                         context allocator of             free, in order, and at most 32 are held. Its
+                         ingest), handset, 32             count of held contexts matches the contexts
+                         contexts                         broadcast and not yet freed, also when a
+                                                          malformed group takes one
+``pmd_pack.sby``         ``pmd_pack``, handset, 32  2     The packer frees only a context that it
+                         contexts                         holds, the oldest one, after that group's
+                                                          status beat has left, also for an ABORTED or
+                                                          malformed group. The contexts from the next
+                                                          to be freed up to the group being drained
+                                                          are held
+``pmd_pack_order.sby``   ``pmd_pack_drain``,        2     Every reorder-buffer read is the next RE of
+                         handset, 32 contexts,            the group at the drain, in RE order, at the
+                         64-entry reorder buffer,         seq that the issue gave it. A group closes
+                         groups of 1 to 48 REs            after exactly its RE count of reads, none
+                                                          for a malformed group and exactly the REs
+                                                          issued to it when it is cut by an abort.
+                                                          Unless cut, every RE was appended and the
+                                                          group's bytes fill exactly its data beats.
+                                                          Every data beat of a group leaves before
+                                                          its status beat, and none is lost unless
+                                                          the status is ABORTED
+``pmd_dma_write.sby``    ``pmd_dma_write``, four    2     Every group opened retires exactly once, in
+                         entries, 64-word buffer          group order, never before its status block's
+                                                          write response and within one cycle once
+                                                          that response and the core's status pulse
+                                                          are in. Its code is BUS_ERROR after any
+                                                          error response unless it is ABORTED.
+                                                          ``pending`` of a slot is set from the
+                                                          group's status pulse through its retire
+                                                          pulse. A status block is sent once, after
+                                                          every LLR burst of its group has its
+                                                          response, and every response matches a
+                                                          burst. The AXI write rules below, in a task
+                                                          of their own (``axi``)
+``pmd_dma_read.sby``     ``pmd_dma_read`` with both 4     Every address request is the oldest reserved
+                         streams                          burst with its length, every beat is written
+                                                          to the stream that reserved its burst, at
+                                                          most 8 bursts are reserved or in flight, a
+                                                          burst is reserved only within the buffer's
+                                                          room and never during an abort drain, and a
+                                                          packet is queued only with room. The drain
+                                                          ends only once both streams are empty and
+                                                          every read was answered, and then in the
+                                                          next cycle. The AXI read address rules below
+``pmd_dma_stream.sby``   ``pmd_dma_stream``, RE (64 8     Every packet offered to ingest has a header
+                         beats, packets up to 96)         of its stream's type, exactly the header's
+                         and channel (32 beats,           count of payload beats and ``tlast`` on the
+                         packets up to 16)                last one, also when an abort cuts it short.
+                                                          An offered beat is held until taken. The
+                                                          buffer is never over-committed and no beat
+                                                          arrives without space reserved for it. A cut
+                                                          stream with every read answered drains
+                                                          within its bound
+``pmd_dma_ring.sby``     ``pmd_dma_ring``, every    2     A descriptor read is one 4-beat burst at the
+                         RING_SIZE                        entry of RING_HEAD, requested in exactly the
+                                                          cycles that follow one in which the fetch
+                                                          condition holds, held with its address until
+                                                          ready, and never while a beat of the last
+                                                          read is owed. Every owed beat is taken and
+                                                          any other beat is dropped. In the cycle
+                                                          after the beat with RLAST the descriptor
+                                                          waits with exactly the beats read, or after
+                                                          an error response the ring halts and raises
+                                                          RING_FETCH. A descriptor is offered once per
+                                                          read and held until it enters. RING_HEAD and
+                                                          RING_CTRL.BUSY move as specified. The AXI
+                                                          read address rules below
+``pmd_dma_arbiter.sby``  ``pmd_dma_arbiter``        3     Nothing is requested or taken in reset, and
+                                                          ``rready`` is high out of it. A request on
+                                                          the bus is held with its whole payload until
+                                                          ready and has the fixed attributes, ID 1 for
+                                                          a descriptor read and 0 for a group read, at
+                                                          most 16 beats, a start on a beat and no 4 KB
+                                                          crossing. Every address taken is exactly one
+                                                          unit's request, with its address and length.
+                                                          A request is on the bus whenever one waits,
+                                                          each unit waits behind at most one request
+                                                          of the other, and at most one descriptor
+                                                          read is in flight. Every read beat reaches
+                                                          the unit of its ID in the next cycle, once,
+                                                          with its data, error and RLAST
+======================== ========================== ===== ============================================
 
-The AXI rules of the DMA master are proved on the two engines, which drive every burst
-of group data and LLRs. ``pmd_dma_ar_checker`` on ``pmd_dma_read`` checks that a read
-request is held with a stable address and length until ready, has at most 16 beats,
-starts on a beat and does not cross a 4 KB boundary. The read engine's limit of 8 bursts
-in flight is ``a_requested_limit`` of ``pmd_dma_read_burst_checker``. ``pmd_dma_aw_checker``
+The AXI rules of the DMA master are proved on the four units that drive the two channels:
+the read engine and the ring, which make the read requests, the arbiter, which puts them
+on the read channel and routes the data, and the write engine. ``pmd_dma_ar_checker`` is
+bound to both ``pmd_dma_read`` and ``pmd_dma_ring`` and checks that a read request is held
+with a stable address and length until ready, has at most 16 beats, starts on a beat and
+does not cross a 4 KB boundary. The read engine's limit of 8 bursts in flight is
+``a_requested_limit`` of ``pmd_dma_read_burst_checker``. ``pmd_dma_aw_checker``
 on ``pmd_dma_write`` checks that the engine offers nothing in reset and keeps ``bready``
 high out of it, that ``awvalid`` and ``wvalid`` are held with a stable payload until
 ready, the burst shape (ID 0, INCR, 16-byte beats, at most 16 beats, on a beat, all byte
@@ -547,12 +577,39 @@ on exactly the last beat of each burst, and at most 8 bursts between address and
 response. The write proof proves these rules in its ``axi`` task with their own lemmas,
 and leaves its ``prove`` task, which proves the group and burst properties, as it was.
 The write cover task leaves out eight write bursts in flight, which lies deeper than its
-30 steps and is reached by ``test_top_cpe[write_bursts_full]``. The descriptor ring
-reader and the read arbiter, which sets the read ID and
-adds descriptor reads to the channel, are in no proof, and ``pmd_axi_checker`` still
-checks the whole port in simulation.
+30 steps and is reached by ``test_top_cpe[write_bursts_full]``.
 
-Three progress bounds are proved. Each is a counter or a next-cycle rule in a checker,
+The ring and the arbiter are proved apart and meet at the arbiter's request and data
+interfaces, as the context proofs meet at the packer's ports. The arbiter proof takes as
+assumptions what the other two proofs assert: each requester holds a request with its
+address and length until ready and asks only for legal bursts (``pmd_dma_ar_checker``),
+the ring asks again only after the last beat of its read has reached it (``a_one_read``
+of ``pmd_dma_ring_checker``), and the read engine keeps at most 8 bursts in flight. The
+ring proof takes as an assumption that the beats of its read reach it with RLAST on the
+last, which follows from the slave's rules and the arbiter's ``a_route`` and
+``a_route_payload``. Every one of these rules is about a registered output, so the
+assumption in a cycle never constrains what the other side asserts in that cycle, and
+the split is sound. The ring counts the beats of its read and the arbiter proof follows
+RLAST instead, and the two agree because the slave puts RLAST on the last beat, as AXI
+requires. The checkers assert all of these rules in every simulation of the read side
+and of the CPE top.
+
+The ring proof leaves the ring registers free, with the base on a 64-byte entry as
+RING_BASE_LO keeps it, so it does not rely on the firmware rule that the base and size
+change only while the ring is idle. The register file is not in it, and a descriptor is
+taken only while it is offered. The descriptor beats carry any data, and a beat that no
+read owes, which stands for a response from before a reset, may come in any cycle and is
+proved to be dropped. ``a_ring_address`` compares the request with the entry of RING_HEAD
+in the cycle before it, which is when the ring takes the address. The arbiter proof lets
+the slave end a group read burst after any number of beats, because no property of the
+arbiter depends on the group burst length, and returns no beat of an ID with no burst in
+flight, as the interface specification's Reset section requires. No proof takes the
+read side whole (``pmd_dma_read_side``), so the read port's rules rest on the three proofs
+and their matching assumptions, and ``pmd_axi_checker`` still checks the whole port in
+simulation, including a late response after a reset, which the read side's unit bench
+sends on purpose (``test_dma_read[reset_mid_traffic]``).
+
+Six progress bounds are proved. Each is a counter or a next-cycle rule in a checker,
 so the induction covers a run of any length and no proof depth limits the bound.
 
 ================================ ================================= ===============================
@@ -571,6 +628,17 @@ Property                         Bound                             Where the bou
 (``pmd_job_queue_checker``)      in the cycle after its last       and completion (a record within
                                  status, its cut input's end or    five cycles of becoming
                                  its entry as a placeholder        eligible)
+``a_fetch``                      A descriptor read is requested in Interface specification,
+(``pmd_dma_ring_checker``)       the cycle after the fetch         Descriptor ring
+                                 condition holds
+``a_read_end``                   The descriptor waits for a slot,  Interface specification,
+(``pmd_dma_ring_checker``)       or the ring halts, in the cycle   Descriptor ring (the ring halts
+                                 after the beat with RLAST         when the last beat arrives)
+``a_ar_fair``                    A waiting read request is taken   Microarchitecture, CPE DMA read
+(``pmd_dma_arbiter_checker``)    before a second request of the    side (the ring goes first, a
+                                 other unit, and ``a_ar_offered``  grant is kept until ``arready``,
+                                 puts a request on the bus in      and the ring reads one
+                                 every cycle in which one waits    descriptor at a time)
 ================================ ================================= ===============================
 
 Group contexts are proved in two parts that meet at the packer's ports.
@@ -686,6 +754,20 @@ Task                      Result Before      After       ``make formal``
 ``make formal`` took 544 s in this run, below the 12 minutes aimed at for CI even at this
 load. The write proof and write cover tasks are now the longest, and the three long tasks
 keep the three jobs busy for most of the run.
+
+The ring and arbiter proofs came later and are not in that run. Each of their tasks was
+timed alone by its own target (``make formal-task/pmd_dma_ring.prove`` and so on) at a
+load average of 17. They take seconds, so ``FORMAL_FIRST`` does not name them and they
+fill in beside the long tasks. Every task stays below 50 MB.
+
+========================== ====== ===========
+Task                       Result Time
+========================== ====== ===========
+``pmd_dma_ring_prove``     PASS   15 (6)
+``pmd_dma_ring_cover``     PASS   5 (3)
+``pmd_dma_arbiter_prove``  PASS   3 (1)
+``pmd_dma_arbiter_cover``  PASS   3 (1)
+========================== ====== ===========
 
 Mutants
 -------
