@@ -20,7 +20,17 @@ from cocotbext.axi.axi_channels import (
     AxiWSink,
 )
 
-from pmd_env import PERIOD_NS, TopEnv, cycle_now, pause_pattern, quantize
+from pmd_env import (
+    GATE_LEVEL,
+    PERIOD_NS,
+    TESTBENCH_PORTS,
+    PortsOnly,
+    TopEnv,
+    cycle_now,
+    inside,
+    pause_pattern,
+    quantize,
+)
 from pmd_model import channel, constellation, cpe
 from pmd_model import packets as pk
 
@@ -492,7 +502,7 @@ class IngestProbe:
         self.dut = dut
         # Name the checker by its full path. A search of the hierarchy iterates array
         # handles, and GPI logs an Invalid Index error for every array it walks past.
-        self.checker = dut.u_top.u_core.u_ingest.u_ingest_checker
+        self.checker = inside(dut, "u_top.u_core.u_ingest.u_ingest_checker")
         self.packets = {"ch": [], "re": []}
         self.stalls = {"ch": [], "re": []}
         self.last_taken = {"ch": 0, "re": 0}
@@ -566,7 +576,7 @@ class CpeEnv(TopEnv):
     """The handset environment's register helpers over the CPE top and its memory."""
 
     def __init__(self, dut, seed, busy=0.0, read_latency=8, write_latency=4):
-        self.dut = dut
+        self.dut = PortsOnly(dut, TESTBENCH_PORTS, ("m_axi_",)) if GATE_LEVEL else dut
         self.seed = seed
         self.rng = np.random.default_rng(seed)
         self.log = logging.getLogger("cocotb.top")
@@ -590,7 +600,9 @@ class CpeEnv(TopEnv):
         self.memory = cpe.Memory()
         self.slave = MemorySlave(dut, dut.clk, self.memory, seed, read_latency, write_latency)
         self.slave.set_busy(busy)
-        self.monitor = PortMonitor(dut, self)
+        self.monitor = PortMonitor(self.dut, self)
+        if GATE_LEVEL:
+            self.log.info("gate-level run: the environment reads the testbench ports only")
 
     async def reset(self, cycles=4):
         await FallingEdge(self.dut.clk)

@@ -2,6 +2,7 @@
 
 import logging
 import math
+import os
 
 import cocotb
 import numpy as np
@@ -16,6 +17,12 @@ from pmd_model import packets as pk
 
 PERIOD_NS = 10
 
+# A netlist keeps no RTL hierarchy and no bound checker, so with PMD_GATE=1 the
+# environments read the testbench's ports only and refuse every probe inside the DUT
+GATE_LEVEL = os.environ.get("PMD_GATE") == "1"
+APB_PORTS = ("psel", "penable", "pwrite", "paddr", "pwdata", "pstrb", "pprot", "prdata", "pready", "pslverr")
+TESTBENCH_PORTS = ("clk", "rst_n", *APB_PORTS, "irq")
+
 
 def cycle_now():
     return int(get_sim_time("ns")) // PERIOD_NS
@@ -29,6 +36,43 @@ def pause_pattern(rng, busy):
     """Endless pause values: True (stall) with probability busy."""
     while True:
         yield rng.random() < busy
+
+
+class ProbeRefused(RuntimeError):
+    """A signal inside the DUT asked for in a gate-level run."""
+
+
+class PortsOnly:
+    """A DUT handle that gives out the testbench's ports, by name or prefix, and the
+    handle's own attributes (those starting with an underscore), and refuses every other
+    name."""
+
+    def __init__(self, dut, ports, prefixes=()):
+        self._dut = dut
+        self._ports = frozenset(ports)
+        self._prefixes = tuple(prefixes)
+
+    def _is_port(self, name):
+        return name in self._ports or name.startswith(self._prefixes)
+
+    def __getattr__(self, name):
+        if name.startswith("_") or self._is_port(name):
+            return getattr(self._dut, name)
+        raise ProbeRefused(f"{name} is not a port of {self._dut._name}, and a gate-level run reads ports only")
+
+    def __dir__(self):
+        return [name for name in dir(self._dut) if self._is_port(name)]
+
+
+def inside(dut, path):
+    """The handle at a dotted path below the testbench, such as a bound checker's
+    signal. A gate-level run refuses it."""
+    if GATE_LEVEL:
+        raise ProbeRefused(f"{path} is inside the DUT, and a gate-level run reads ports only")
+    handle = dut
+    for name in path.split("."):
+        handle = getattr(handle, name)
+    return handle
 
 
 # Stimulus
@@ -169,7 +213,7 @@ class PortRecord:
     def __init__(self, dut, frame_base):
         self.dut = dut
         self.frame_base = frame_base
-        self.checker = dut.u_top.u_core.u_meet_checker
+        self.checker = inside(dut, "u_top.u_core.u_meet_checker")
         self.clear()
         cocotb.start_soon(self._run())
 
@@ -303,7 +347,7 @@ def zero_layer(rng, job, groups):
 
 class TopEnv:
     def __init__(self, dut, seed, input_busy=0.0, output_busy=0.0):
-        self.dut = dut
+        self.dut = PortsOnly(dut, TESTBENCH_PORTS, ("ch_", "re_", "llr_")) if GATE_LEVEL else dut
         self.seed = seed
         self.rng = np.random.default_rng(seed)
         self.log = logging.getLogger("cocotb.top")
@@ -325,7 +369,7 @@ class TopEnv:
             logging.getLogger(f"cocotb.{dut._name}.{name}").setLevel(logging.WARNING)
         self.apb = ApbMaster(ApbBus.from_entity(dut), dut.clk)
         self.apb.return_int = True
-        self.apb_cycles = ApbCycles(dut, self.apb)
+        self.apb_cycles = ApbCycles(self.dut, self.apb)
         self.ports = None
         self.sources = {
             name: AxiStreamSource(
@@ -351,6 +395,8 @@ class TopEnv:
         self.violations = []
         cocotb.start_soon(self._collect())
         cocotb.start_soon(self._check_llr_protocol())
+        if GATE_LEVEL:
+            self.log.info("gate-level run: the environment reads the testbench ports only")
 
     # Clock and reset
 

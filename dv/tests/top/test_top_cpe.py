@@ -21,6 +21,7 @@ from pmd_cpe_env import (
 from pmd_env import (
     ApbCycles,
     cycle_now,
+    inside,
     model_flags,
     overflow_last_re,
     random_labels,
@@ -409,7 +410,7 @@ async def selector_full(dut):
     # The R inversion takes a group every 154 cycles and the QRD one every 144, so a long
     # job read at full rate makes groups wait for the R inversion in the selector
     env = await start(dut)
-    core = dut.u_top.u_core
+    core = inside(dut, "u_top.u_core")
     job = descriptor(env, layers=8, modulation=2, group_rbs=cpe.MIN_RBS, group_count=SELECTOR_FULL_GROUPS)
     most = {"qrd": 0, "select": 0}
 
@@ -1090,7 +1091,7 @@ async def write_bursts_full(dut):
     # Hold every write response while 8-layer 64-QAM groups leave, so that their LLR
     # bursts pile up to the limit
     env = await start(dut)
-    checker = dut.u_top.u_dma.u_axi_checker
+    checker = inside(dut, "u_top.u_dma.u_axi_checker")
 
     async def body():
         env.slave.hold_writes(True)
@@ -1177,7 +1178,7 @@ async def fault_merge_both_sides(dut):
     # the next cycle the RING_FETCH and a second write fault arrive. The write answers
     # are moved until both queues hold a fault in one cycle.
     env = await start(dut)
-    merge = dut.u_top.u_dma.u_read_side.u_fault_merge.u_dma_fault_merge_checker
+    merge = inside(dut, "u_top.u_dma.u_read_side.u_fault_merge.u_dma_fault_merge_checker")
     both = []
 
     async def watch():
@@ -1531,8 +1532,8 @@ class RingProbe:
 
     def __init__(self, dut):
         self.dut = dut
-        self.ring = dut.u_top.u_dma.u_read_side.u_ring.u_dma_ring_checker
-        self.queue = dut.u_top.u_core.u_job_queue.u_job_queue_checker
+        self.ring = inside(dut, "u_top.u_dma.u_read_side.u_ring.u_dma_ring_checker")
+        self.queue = inside(dut, "u_top.u_core.u_job_queue.u_job_queue_checker")
         self.offered = []
         self.entered = []
         self.pops = []

@@ -16,6 +16,7 @@ from pmd_env import (
     cycle_now,
     describe_mismatch,
     draw_job,
+    inside,
     model_flags,
     overflow_last_re,
     random_labels,
@@ -1744,7 +1745,7 @@ async def re_buffer_full(dut):
     # Hold the LLR stream while 4-RB groups arrive, so that ingest fills the RE buffer
     # before it runs out of contexts
     env = await start(dut)
-    checker = dut.u_top.u_core.u_ingest.u_ingest_checker
+    checker = inside(dut, "u_top.u_core.u_ingest.u_ingest_checker")
 
     async def body():
         env.watch_inputs()
