@@ -355,6 +355,10 @@ Case                                Purpose
 ``throughput_lmmse``,               Cycles per RE between the first and last status block
 ``throughput_kbest8``,              responses of a 16-group job of 2-RB groups at 8 layers and
 ``throughput_kbest16``              64-QAM with read latency 64, against 8 (16 for K=16)
+``lmmse_then_kbest16``              One LMMSE job (64-QAM) over APB and one K=16 job (16-QAM)
+                                    through the ring, two 2-RB groups each at 8 layers, with the
+                                    completion interrupt and RING_HEAD checked, through the ports
+                                    only, so that ``make gate`` can run it on the netlist
 =================================== ===============================================================
 
 ``PMD_SOAK`` lengthens the random and throughput cases. An aborted running job is
@@ -1002,25 +1006,37 @@ values come from the model, as at RTL (``dv/tests/gate/gate_tests.py``):
 ``pmd_top_hs``       ``test_top_hs`` ``lmmse_then_kbest16``: one LMMSE job (64-QAM) and one
                      K-best job (16-QAM, K=16), two 12-RE groups each, every LLR and status
                      beat, the completion records and the registers compared with the model
+``pmd_top_cpe``      ``test_top_cpe`` ``lmmse_then_kbest16``: one LMMSE job (64-QAM) over APB
+                     and one K-best job (16-QAM, K=16) through the ring, two 2-RB groups each
+                     at 8 layers, every LLR line and status block in memory, the completion
+                     records, the interrupt and the registers compared with the model
 ``pmd_dma_syn``      ``test_dma_read`` and ``test_dma_write`` through the DMA wrapper
                      ``syn/pmd_dma_syn.sv``, with the other side of the DMA held idle by
                      ``dv/tests/gate/pmd_dma_read_gate_tb.sv`` and ``pmd_dma_write_gate_tb.sv``
 ==================== ========================================================================
 
 A netlist contains no bound checkers, and its hierarchy has other names, so the gate-level
-runs keep only what the tests see at the ports. The handset case reads ports only. Of the
-DMA read cases, ``ring_fetch``, ``fault_merge``, ``sustained_rate`` and ``abort_mid_job``
-read signals inside the read side (and ``fault_merge`` drives a write fault input that the
-whole DMA does not have), so they are not run on the netlist, and ``reset_mid_traffic``
-counts the bursts in flight at the port instead of in the read engine. The write
-testbench keeps its AXI checker on the netlist's ports. The runner leaves out cocotb's
-``--public-flat-rw``, which would keep every net of the netlist, and makes only the
-testbench public (``dv/tests/gate/pmd_gate.vlt``).
+runs keep only what the tests see at the ports. The two top cases run with ``PMD_GATE=1``,
+under which both top-level environments hand out the testbench's ports and nothing else,
+and every read of a bound checker (``inside`` in ``dv/tests/top/pmd_env.py``) is refused,
+so a case that asks for a signal inside the DUT fails. Such signals are read by the
+handset's ``re_buffer_full`` and by the handset cases that take the events of the
+requests-that-meet checker through the port record (most abort and meet cases and
+``fault_capture_y_overflow``), and by the CPE ``abort_flush`` and ``abort_held`` cases,
+``selector_full``, ``write_bursts_full``, ``fault_merge_both_sides`` and
+``ring_duplicate_popped``. At RTL both ``lmmse_then_kbest16`` cases pass with the switch
+and without it. Of the DMA read cases, ``ring_fetch``, ``fault_merge``, ``sustained_rate``
+and ``abort_mid_job`` read signals inside the read side (and ``fault_merge`` drives a
+write fault input that the whole DMA does not have), so they are not run on the netlist,
+and ``reset_mid_traffic`` counts the bursts in flight at the port instead of in the read
+engine. The write testbench keeps its AXI checker on the netlist's ports. The runner
+leaves out cocotb's ``--public-flat-rw``, which would keep every net of the netlist, and
+makes only the testbench public (``dv/tests/gate/pmd_gate.vlt``).
 
 A flat Verilator build holds the whole netlist in one process, and the handset netlist
 does not fit in the memory of the build machine that way. ``make gate`` therefore builds
-the handset netlist block by block (``dv/tests/gate/gate_blocks.py``). Every module that
-synthesis kept, and that has 10,000 or more cells in and below it, becomes a block. A block
+the netlists of both tops block by block (``dv/tests/gate/gate_blocks.py``). Every module
+that synthesis kept, and that has 10,000 or more cells in and below it, becomes a block. A block
 is verilated and compiled on its own into a library (Verilator ``--lib-create``), together
 with the smaller modules below it, and the block above it, or the testbench build, takes
 the Verilog wrapper that Verilator writes for the library and links the library. The
@@ -1139,6 +1155,6 @@ runs check the control outputs only, and an X held in a data path is not reporte
 it reaches one. Neither set of cell models runs the timing checks of the flow's models,
 because Icarus leaves them out unless ``-gspecify`` is given. The cell check drives one
 cell at a time, so the order of events between cells in one time step is compared only
-through the traces of whole netlists. The CPE top has not been synthesized for these
-runs, so its DMA is run through its wrapper instead. Results and measured limits are in
-the README.
+through the traces of whole netlists. The CPE top has not been synthesized on the shipped
+RTL, so its DMA is run through its wrapper, and the CPE case of ``make gate`` has run at
+RTL only. Results and measured limits are in the README.

@@ -39,9 +39,9 @@ DMA_READ_PROBES = {
 }
 
 
-# Build the handset netlist block by block: every kept module of at least BLOCK_CELLS
+# Build the top netlists block by block: every kept module of at least BLOCK_CELLS
 # cells becomes a library of its own, and the testbench build links them all. A flat
-# Verilator build of the 2.4 million cell netlist ran out of memory at 9 GB.
+# Verilator build of the 2.4 million cell handset netlist ran out of memory at 9 GB.
 # PMD_GATE_BLOCKS=1 builds the other netlists this way too.
 BLOCK_CELLS = 10000
 BLOCK_JOBS = int(os.environ.get("PMD_GATE_JOBS", "3"))
@@ -94,6 +94,21 @@ def test_pmd_top_hs():
         testcase="lmmse_then_kbest16",
         gate=True,
         build_args=build_args,
+        extra_env={"PMD_GATE": "1"},
+    )
+
+
+def test_pmd_top_cpe():
+    sources, build_args = netlist_sources("pmd_top_cpe", True, "dv/tests/top/pmd_top_cpe_tb.sv")
+    pmd_sim.run(
+        toplevel="pmd_top_cpe_tb",
+        sources=sources,
+        test_module="test_top_cpe",
+        build_name="gate_top_cpe",
+        testcase="lmmse_then_kbest16",
+        gate=True,
+        build_args=build_args,
+        extra_env={"PMD_GATE": "1"},
     )
 
 

@@ -1795,6 +1795,49 @@ async def throughput_kbest16(dut):
     await throughput(dut, FORCE_KBEST, 16, 2 * RE_INTERVAL)
 
 
+# Short case for the netlist
+
+
+@cocotb.test()
+async def lmmse_then_kbest16(dut):
+    """One LMMSE job over APB and one K=16 K-best job through the ring, two 2-RB groups
+    each at 8 layers. It uses the ports only, so that make gate can run it on the
+    synthesized netlist."""
+    env = await start(dut)
+
+    # Read the DUT through the environment, which refuses any probe in a gate-level run
+    dut = env.dut
+
+    async def body():
+        await env.write(pk.IRQ_ENABLE, pk.IRQ_COMPLETION)
+        await env.ring_setup(4)
+        lmmse = descriptor(env, layers=8, modulation=2, det_mode=FORCE_LMMSE, group_rbs=cpe.MIN_RBS)
+        kbest = descriptor(env, layers=8, modulation=1, det_mode=FORCE_KBEST, k=16, group_rbs=cpe.MIN_RBS)
+        await env.start_job(lmmse)
+        await env.start_job(kbest, via="ring")
+        kinds = "".join("K" if frame["group"].kbest else "L" for frame in env.model.frames)
+        assert kinds == "LLKK", f"model detectors {kinds}, expected LLKK"
+        dut._log.info("job %d submitted over APB, job %d pushed to the ring", lmmse.job_id, kbest.job_id)
+
+        # Check the completion interrupt with both records waiting
+        await env.wait_records(2)
+        await env.cycles(2)
+        cause = await env.read(pk.IRQ_STATUS)
+        assert cause == pk.IRQ_COMPLETION, f"IRQ_STATUS {cause:#x} with two records waiting"
+        assert int(dut.irq.value) == 1, "irq low with two records waiting and COMPLETION enabled"
+
+        # Compare memory and records, then the registers
+        await env.drain()
+        await env.cycles(2)
+        assert int(dut.irq.value) == 0, "irq high after the last record was popped"
+        head = await env.read(pk.RING_HEAD)
+        assert head == env.model.ring["head"] == 1, f"RING_HEAD {head}, expected 1"
+        await env.check_registers()
+        dut._log.info("%d groups bit-exact in memory, detectors %s", len(env.model.frames), kinds)
+
+    await env.run(body(), 30000)
+
+
 # Test list and pytest entry
 
 
@@ -1843,6 +1886,7 @@ CASES = {
     "throughput_lmmse": None,
     "throughput_kbest8": None,
     "throughput_kbest16": None,
+    "lmmse_then_kbest16": None,
 }
 
 

@@ -370,7 +370,9 @@ make synth SYNTH_TOP=pmd_dma_syn SYNTH_FILES="rtl/pmd_pkg.sv $(ls rtl/pmd_*_if.s
 ```
 
 The CPE top was not synthesized on the shipped RTL (known issue 1), so its DMA is run
-through the wrapper. With the flow's table-primitive flop models, the Verilator build of
+through the wrapper. Once that netlist exists, `make gate GATE_TOP=pmd_top_cpe` runs
+`test_top_cpe[lmmse_then_kbest16]` on it, built as block libraries. That case has run at
+RTL only. With the flow's table-primitive flop models, the Verilator build of
 the DMA netlist took 27 minutes, needed 1.35 GB and wrote 68 MB of C++, and the write
 engine stopped after its first burst (verification document, Gate-level runs).
 
