@@ -21,6 +21,7 @@ from pmd_cpe_env import (
 from pmd_env import (
     ApbCycles,
     cycle_now,
+    inside,
     model_flags,
     overflow_last_re,
     random_labels,
@@ -409,7 +410,7 @@ async def selector_full(dut):
     # The R inversion takes a group every 154 cycles and the QRD one every 144, so a long
     # job read at full rate makes groups wait for the R inversion in the selector
     env = await start(dut)
-    core = dut.u_top.u_core
+    core = inside(dut, "u_top.u_core")
     job = descriptor(env, layers=8, modulation=2, group_rbs=cpe.MIN_RBS, group_count=SELECTOR_FULL_GROUPS)
     most = {"qrd": 0, "select": 0}
 
@@ -1090,7 +1091,7 @@ async def write_bursts_full(dut):
     # Hold every write response while 8-layer 64-QAM groups leave, so that their LLR
     # bursts pile up to the limit
     env = await start(dut)
-    checker = dut.u_top.u_dma.u_axi_checker
+    checker = inside(dut, "u_top.u_dma.u_axi_checker")
 
     async def body():
         env.slave.hold_writes(True)
@@ -1177,7 +1178,7 @@ async def fault_merge_both_sides(dut):
     # the next cycle the RING_FETCH and a second write fault arrive. The write answers
     # are moved until both queues hold a fault in one cycle.
     env = await start(dut)
-    merge = dut.u_top.u_dma.u_read_side.u_fault_merge.u_dma_fault_merge_checker
+    merge = inside(dut, "u_top.u_dma.u_read_side.u_fault_merge.u_dma_fault_merge_checker")
     both = []
 
     async def watch():
@@ -1531,8 +1532,8 @@ class RingProbe:
 
     def __init__(self, dut):
         self.dut = dut
-        self.ring = dut.u_top.u_dma.u_read_side.u_ring.u_dma_ring_checker
-        self.queue = dut.u_top.u_core.u_job_queue.u_job_queue_checker
+        self.ring = inside(dut, "u_top.u_dma.u_read_side.u_ring.u_dma_ring_checker")
+        self.queue = inside(dut, "u_top.u_core.u_job_queue.u_job_queue_checker")
         self.offered = []
         self.entered = []
         self.pops = []
@@ -1794,6 +1795,49 @@ async def throughput_kbest16(dut):
     await throughput(dut, FORCE_KBEST, 16, 2 * RE_INTERVAL)
 
 
+# Short case for the netlist
+
+
+@cocotb.test()
+async def lmmse_then_kbest16(dut):
+    """One LMMSE job over APB and one K=16 K-best job through the ring, two 2-RB groups
+    each at 8 layers. It uses the ports only, so that make gate can run it on the
+    synthesized netlist."""
+    env = await start(dut)
+
+    # Read the DUT through the environment, which refuses any probe in a gate-level run
+    dut = env.dut
+
+    async def body():
+        await env.write(pk.IRQ_ENABLE, pk.IRQ_COMPLETION)
+        await env.ring_setup(4)
+        lmmse = descriptor(env, layers=8, modulation=2, det_mode=FORCE_LMMSE, group_rbs=cpe.MIN_RBS)
+        kbest = descriptor(env, layers=8, modulation=1, det_mode=FORCE_KBEST, k=16, group_rbs=cpe.MIN_RBS)
+        await env.start_job(lmmse)
+        await env.start_job(kbest, via="ring")
+        kinds = "".join("K" if frame["group"].kbest else "L" for frame in env.model.frames)
+        assert kinds == "LLKK", f"model detectors {kinds}, expected LLKK"
+        dut._log.info("job %d submitted over APB, job %d pushed to the ring", lmmse.job_id, kbest.job_id)
+
+        # Check the completion interrupt with both records waiting
+        await env.wait_records(2)
+        await env.cycles(2)
+        cause = await env.read(pk.IRQ_STATUS)
+        assert cause == pk.IRQ_COMPLETION, f"IRQ_STATUS {cause:#x} with two records waiting"
+        assert int(dut.irq.value) == 1, "irq low with two records waiting and COMPLETION enabled"
+
+        # Compare memory and records, then the registers
+        await env.drain()
+        await env.cycles(2)
+        assert int(dut.irq.value) == 0, "irq high after the last record was popped"
+        head = await env.read(pk.RING_HEAD)
+        assert head == env.model.ring["head"] == 1, f"RING_HEAD {head}, expected 1"
+        await env.check_registers()
+        dut._log.info("%d groups bit-exact in memory, detectors %s", len(env.model.frames), kinds)
+
+    await env.run(body(), 30000)
+
+
 # Test list and pytest entry
 
 
@@ -1842,6 +1886,7 @@ CASES = {
     "throughput_lmmse": None,
     "throughput_kbest8": None,
     "throughput_kbest16": None,
+    "lmmse_then_kbest16": None,
 }
 
 
