@@ -9,7 +9,7 @@ from pathlib import Path
 
 import numpy as np
 
-from pmd_model import ber, channel, constellation, fixed
+from pmd_model import ber, channel, constellation, fixed, llr_scale
 
 REPOSITORY = Path(__file__).resolve().parents[2]
 DEFAULT_OUTPUT = REPOSITORY / "build" / "accuracy" / "results.rst"
@@ -103,6 +103,21 @@ def paired_snr(detector, points, bits, model, nr, report, options):
     return ber.snr_at_ber(list(measured), list(measured.values()), TARGET_BER)
 
 
+def llr_points(build, modulation, model, detector, k, operating, seed, report):
+    """LLR scale at the operating point, rounded to 0.5 dB, and at the points above it."""
+    if not np.isfinite(operating):
+        report("LLR scale not measured, because the float model has no operating point")
+        return [{"snr": float("nan"), "offset": 0.0, "measured": {"gains": {}}, "reasons": ["no operating point"]}]
+    points = []
+    for offset, gains in llr_scale.POINTS:
+        snr = round(operating * 2.0) / 2.0 + offset
+        measured = llr_scale.measure(build, modulation, model, detector, snr, seed, gains, k)
+        reasons = llr_scale.failures(measured)
+        report(f"LLR scale at {snr:.1f} dB: {llr_scale.summary(measured)}" + (", FAIL" if reasons else ""))
+        points.append({"snr": snr, "offset": offset, "measured": measured, "reasons": reasons})
+    return points
+
+
 def run_case(case):
     """SNR at the target BER of the float and fixed models for one configuration."""
     build, modulation, model, detector, options = case
@@ -134,7 +149,10 @@ def run_case(case):
     coarse, _ = ber.find_snr(float_detector, bits, model, nr, nr, guess, 2.0, TARGET_BER, None, **coarse_options)
     if not np.isfinite(coarse):
         report("coarse search found no crossing")
-        return {"case": case, "label": label, "k": k, "float": float("nan"), "fixed": float("nan"), "counts": {}}
+        result = {"case": case, "label": label, "k": k, "float": float("nan"), "fixed": float("nan"), "counts": {}}
+        if detector != "ml" and options["llr"]:
+            result["llr"] = llr_points(build, modulation, model, detector, k, coarse, options["seed"], report)
+        return result
     begin = round(coarse * 2.0) / 2.0
 
     # Measure the float model, then the fixed model at the same points and draws
@@ -142,14 +160,19 @@ def run_case(case):
     float_snr, float_points = ber.find_snr(
         float_detector, bits, model, nr, nr, begin, 1.0, TARGET_BER, report, **point_options
     )
-    result = {"case": case, "label": label, "k": k, "float": float_snr}
-    if detector == "ml":
+    result = {"case": case, "label": label, "k": k, "float": float_snr, "llr": []}
+    if detector == "ml" or options["llr_only"]:
         result.update(fixed=float("nan"), counts={})
     else:
         fixed_detector = FixedDetector(detector, k, build, options["gain"], options["clip"], options["input_scale"])
         report("fixed model at the float model's points")
         result.update(fixed=paired_snr(fixed_detector, float_points, bits, model, nr, report, point_options))
         result["counts"] = fixed_detector.counts
+
+    # Compare LLR magnitudes at the operating point and above it
+    if detector != "ml" and options["llr"]:
+        result["llr"] = llr_points(build, modulation, model, detector, k, float_snr, options["seed"], report)
+
     gap = result["fixed"] - result["float"]
     elapsed = time.perf_counter() - start
     report(f"float {result['float']:.2f} dB, fixed {result['fixed']:.2f} dB, gap {gap:+.2f} dB, {elapsed:.0f} s")
@@ -168,6 +191,8 @@ def cases(args):
         "clip": args.clip,
         "input_scale": args.input_scale,
         "float_input": args.float_input,
+        "llr": args.llr,
+        "llr_only": args.llr_only,
     }
     selected = []
     combinations = itertools.product(args.build, args.modulation, args.channel, args.detector)
@@ -177,7 +202,7 @@ def cases(args):
     # Exhaustive ML alongside, for 4x4 QPSK and 16-QAM, on fewer groups because it is slow
     ml_options = dict(options, groups=min(args.groups, args.ml_groups))
     ml_modulations = ("qpsk",) if args.quick else ("qpsk", "16qam")
-    if args.ml and "hs" in args.build:
+    if args.ml and not args.llr_only and "hs" in args.build:
         for modulation, model in itertools.product(args.modulation, args.channel):
             if modulation in ml_modulations:
                 selected.append(("hs", modulation, model, "ml", ml_options))
@@ -192,7 +217,7 @@ def table(rows, args, elapsed):
         build, modulation, model, detector, _ = result["case"]
         name = {"lmmse": "LMMSE", "kbest": f"K-best K={result['k']}", "ml": "exhaustive ML"}[detector]
         gap = result["fixed"] - result["float"]
-        if detector == "ml":
+        if detector == "ml" or args.llr_only:
             verdict, fixed_text, gap_text = "", "", ""
         elif np.isfinite(gap):
             verdict = "yes" if gap <= GAP_LIMIT_DB else "no"
@@ -224,6 +249,7 @@ def table(rows, args, elapsed):
         f"and {args.groups} channel groups of one RB ({min(args.groups, args.ml_groups)} for ML), or {args.max_bits} bits.",
         f"{inputs} The output gain was {args.gain / 256:g} and the clip {args.clip}, and the seed {args.seed}.",
         f"The gap is fixed minus float, against a limit of {GAP_LIMIT_DB} dB. Options: {options}.",
+        *(["The fixed-point BER was not run (--llr-only)."] if args.llr_only else []),
         f"Run time: {elapsed / 60:.0f} minutes.",
         "",
         rule,
@@ -233,6 +259,7 @@ def table(rows, args, elapsed):
         rule,
         "",
     ]
+    text += llr_table(rows, args)
     counts = [result for result in rows if result.get("counts")]
     if counts:
         text += [
@@ -264,6 +291,66 @@ def table(rows, args, elapsed):
     return "\n".join(text)
 
 
+def llr_table(rows, args):
+    """LLR scale results as a reStructuredText table."""
+    if not args.llr:
+        return []
+    header = ("Size", "Modulation", "Channel", "Detector", "SNR (dB)", "Gain", "Ratios", "Median", "5 %", "95 %",
+              "Signs differ", "Meets")  # fmt: skip
+    lines = []
+    for result in rows:
+        build, modulation, model, detector, _ = result["case"]
+        name = {"lmmse": "LMMSE", "kbest": f"K-best K={result['k']}"}.get(detector)
+        size = f"{BUILDS[build]}x{BUILDS[build]}"
+        for point in result.get("llr", []):
+            if not point["measured"]["gains"]:
+                lines.append((size, modulation.upper(), CHANNEL_LABELS[model], name) + ("n/a",) * 7 + ("no",))
+            for gain, stats in point["measured"]["gains"].items():
+                lines.append(
+                    (
+                        size,
+                        modulation.upper(),
+                        CHANNEL_LABELS[model],
+                        name,
+                        f"{point['snr']:.1f}",
+                        f"{gain / 256:g}",
+                        str(stats["count"]),
+                        f"{stats['median']:.4f}",
+                        f"{stats['low']:.3f}",
+                        f"{stats['high']:.3f}",
+                        f"{stats['reversed']} of {stats['decided']}",
+                        "no" if llr_scale.check(stats) else "yes",
+                    )
+                )
+    if not lines:
+        return []
+    widths = [max(len(row[column]) for row in lines + [header]) for column in range(len(header))]
+    rule = "  ".join("=" * width for width in widths)
+
+    def format_row(row):
+        return "  ".join(cell.ljust(width) for cell, width in zip(row, widths)).rstrip()
+
+    return [
+        "LLR scale",
+        "---------",
+        "",
+        "Each configuration was run again at its float operating point rounded to 0.5 dB and 6 dB above it,",
+        f"on the seed {args.seed}, with the fixed-point model's output at clip {llr_scale.CLIP} against the float",
+        "max-log LLRs times the gain. The ratio is fixed over float for the LLRs whose scaled float value lies",
+        f"from {llr_scale.FLOOR_LSB:g} to {llr_scale.CEILING_LSB:.1f} LSBs, and its median must lie from "
+        f"{llr_scale.SCALE_LOW:.4f} to {llr_scale.SCALE_HIGH:.4f}. At most {llr_scale.SIGN_LIMIT:g} of the LLRs",
+        f"whose scaled float value is {llr_scale.FLOOR_LSB:g} LSBs or more may differ in sign. Each row needs",
+        f"{llr_scale.MINIMUM_COUNT} ratios in at most {llr_scale.MAX_GROUPS} groups.",
+        "",
+        rule,
+        format_row(header),
+        rule,
+        *(format_row(row) for row in lines),
+        rule,
+        "",
+    ]
+
+
 def main(arguments=None):
     parser = argparse.ArgumentParser(description="Uncoded BER of the fixed-point model against the float64 model")
     parser.add_argument("--quick", action="store_true", help="run a small subset with fewer groups")
@@ -283,6 +370,10 @@ def main(arguments=None):
     parser.add_argument("--input-scale", type=float, default=2048.0, help="ADC units per unit amplitude")
     parser.add_argument(
         "--float-input", choices=["quantized", "raw"], default="quantized", help="inputs of the float model"
+    )
+    parser.add_argument("--no-llr", dest="llr", action="store_false", help="leave out the LLR scale check")
+    parser.add_argument(
+        "--llr-only", action="store_true", help="search the float operating points and check the LLR scale only"
     )
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--jobs", type=int, default=2, help="parallel configurations, at most 2")
@@ -312,6 +403,17 @@ def main(arguments=None):
     args.output.write_text(table(rows, args, elapsed))
     print(f"accuracy: results in {args.output}", flush=True)
 
+    # Summarize the LLR scale
+    llr_points = [(row["label"], point) for row in rows for point in row.get("llr", [])]
+    for label, point in llr_points:
+        for reason in point["reasons"]:
+            print(f"accuracy: {label} at {point['snr']:.1f} dB, LLR scale {reason}", flush=True)
+    llr_failed = sum(1 for _, point in llr_points if point["reasons"])
+    if args.llr:
+        print(f"accuracy: LLR scale met at {len(llr_points) - llr_failed} of {len(llr_points)} points", flush=True)
+    if args.llr_only:
+        return 1 if llr_failed or not llr_points else 0
+
     # Summarize against the target
     measured = [row for row in rows if row["case"][3] != "ml"]
     missing = [row["label"] for row in measured if not np.isfinite(row["fixed"] - row["float"])]
@@ -323,7 +425,7 @@ def main(arguments=None):
         print(f"accuracy: {label} above the {GAP_LIMIT_DB} dB limit", flush=True)
     within = len(measured) - len(missing) - len(above)
     print(f"accuracy: {within} of {len(measured)} within {GAP_LIMIT_DB} dB", flush=True)
-    return 1 if missing or above else 0
+    return 1 if missing or above or llr_failed else 0
 
 
 if __name__ == "__main__":

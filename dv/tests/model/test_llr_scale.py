@@ -1,80 +1,95 @@
 """LLR scale against the float max-log models"""
 
-import numpy as np
 import pytest
 
-from pmd_model import channel, constellation, fixed, reference
+from pmd_model import llr_scale
 
-INPUT_SCALE = 2048
-GROUPS = 24
-RES = 12
-GAIN = 256
-CLIP = 127
-K = 8
+SEED = 1
 
-# Operating points where most LLRs of the configuration stay inside the clip
-CONFIGURATIONS = [
-    ("lmmse", 0, 12.0),
-    ("lmmse", 1, 28.0),
-    ("lmmse", 2, 26.0),
-    ("kbest", 0, 10.0),
-    ("kbest", 1, 20.0),
-    ("kbest", 2, 24.0),
-]
+# SNR in dB at BER 1e-3 of the float models, rounded to 0.5 dB, as make accuracy finds it on seed 1
+OPERATING_SNR = {
+    ("hs", "qpsk", "uncorrelated", "lmmse"): 22.0,
+    ("hs", "qpsk", "moderate", "lmmse"): 29.5,
+    ("hs", "qpsk", "high", "lmmse"): 34.5,
+    ("hs", "16qam", "uncorrelated", "lmmse"): 31.0,
+    ("hs", "16qam", "moderate", "lmmse"): 38.0,
+    ("hs", "16qam", "high", "lmmse"): 43.0,
+    ("hs", "64qam", "uncorrelated", "lmmse"): 38.0,
+    ("hs", "64qam", "moderate", "lmmse"): 45.0,
+    ("hs", "64qam", "high", "lmmse"): 50.5,
+    ("hs", "qpsk", "uncorrelated", "kbest"): 8.0,
+    ("hs", "qpsk", "moderate", "kbest"): 11.0,
+    ("hs", "qpsk", "high", "kbest"): 13.5,
+    ("hs", "16qam", "uncorrelated", "kbest"): 16.5,
+    ("hs", "16qam", "moderate", "kbest"): 20.0,
+    ("hs", "16qam", "high", "kbest"): 22.5,
+    ("hs", "64qam", "uncorrelated", "kbest"): 23.0,
+    ("hs", "64qam", "moderate", "kbest"): 27.0,
+    ("hs", "64qam", "high", "kbest"): 31.0,
+    ("cpe", "qpsk", "uncorrelated", "lmmse"): 18.5,
+    ("cpe", "qpsk", "moderate", "lmmse"): 26.5,
+    ("cpe", "qpsk", "high", "lmmse"): 32.5,
+    ("cpe", "16qam", "uncorrelated", "lmmse"): 29.5,
+    ("cpe", "16qam", "moderate", "lmmse"): 37.5,
+    ("cpe", "16qam", "high", "lmmse"): 43.5,
+    ("cpe", "64qam", "uncorrelated", "lmmse"): 38.5,
+    ("cpe", "64qam", "moderate", "lmmse"): 47.0,
+    ("cpe", "64qam", "high", "lmmse"): 53.0,
+    ("cpe", "qpsk", "uncorrelated", "kbest"): 3.0,
+    ("cpe", "qpsk", "moderate", "kbest"): 6.5,
+    ("cpe", "qpsk", "high", "kbest"): 9.0,
+    ("cpe", "16qam", "uncorrelated", "kbest"): 11.0,
+    ("cpe", "16qam", "moderate", "kbest"): 17.0,
+    ("cpe", "16qam", "high", "kbest"): 21.5,
+    ("cpe", "64qam", "uncorrelated", "kbest"): 17.5,
+    ("cpe", "64qam", "moderate", "kbest"): 24.0,
+    ("cpe", "64qam", "high", "kbest"): 29.5,
+}
 
-
-def _draw(rng, bits, snr_db):
-    nr = nt = 4
-    sigma2 = float(channel.noise_variance(snr_db))
-    matrices = channel.draw_channels(rng, GROUPS, nr, nt, "uncorrelated")
-    words = rng.integers(0, 2, (GROUPS, RES, nt, bits))
-    symbols = constellation.bits_to_symbols(words, bits, unit=True)
-    received = np.einsum("grt,gnt->gnr", matrices, symbols) + channel.draw_noise(rng, (GROUPS, RES, nr), sigma2)
-    return matrices, received, sigma2
-
-
-def _quantize(values):
-    return np.clip(np.rint(values * INPUT_SCALE), -32768, 32767).astype(np.int64)
-
-
-@pytest.mark.parametrize(
-    "detector, modulation, snr_db",
-    CONFIGURATIONS,
-    ids=[f"{detector}-{('qpsk', '16qam', '64qam')[modulation]}" for detector, modulation, _ in CONFIGURATIONS],
+# Each build and detector meets every modulation and every channel once
+SUBSET = (
+    ("hs", "qpsk", "uncorrelated", "lmmse"),
+    ("hs", "16qam", "moderate", "lmmse"),
+    ("hs", "64qam", "high", "lmmse"),
+    ("hs", "qpsk", "moderate", "kbest"),
+    ("hs", "16qam", "high", "kbest"),
+    ("hs", "64qam", "uncorrelated", "kbest"),
+    ("cpe", "qpsk", "high", "lmmse"),
+    ("cpe", "16qam", "uncorrelated", "lmmse"),
+    ("cpe", "64qam", "moderate", "lmmse"),
+    ("cpe", "qpsk", "high", "kbest"),
+    ("cpe", "16qam", "moderate", "kbest"),
+    ("cpe", "64qam", "uncorrelated", "kbest"),
 )
-def test_llr_scale_matches_float(detector, modulation, snr_db):
-    """Unsaturated LLRs of both detectors follow the float max-log LLRs with slope one (DR3)."""
-    rng = np.random.default_rng(11)
-    bits = fixed.BITS[modulation]
-    matrices, received, sigma2 = _draw(rng, bits, snr_db)
-    sigma_field = int(round(np.sqrt(sigma2) * INPUT_SCALE * 16))
 
-    # Give both models the same quantized samples
-    h = _quantize(matrices.real) + 1j * _quantize(matrices.imag)
-    y = _quantize(received.real) + 1j * _quantize(received.imag)
-    float_sigma2 = (sigma_field / 16 / INPUT_SCALE) ** 2
-    if detector == "lmmse":
-        expected = reference.lmmse_llr(h / INPUT_SCALE, y / INPUT_SCALE, float_sigma2, bits)
-        det_mode = fixed.DET_LMMSE
-    else:
-        expected = reference.kbest_llr(h / INPUT_SCALE, y / INPUT_SCALE, float_sigma2, bits, K)
-        det_mode = fixed.DET_KBEST
+SIGMA_E_ROUNDING = "sigma_e is a few units at this SNR, and its rounding sets the scale of every LLR of a group"
 
-    fixed_llr = np.empty_like(expected)
-    for group in range(GROUPS):
-        out = fixed.detect_group(
-            h[group].real.astype(np.int64), h[group].imag.astype(np.int64),
-            y[group].real.astype(np.int64), y[group].imag.astype(np.int64),
-            sigma_field, modulation, k=K, det_mode=det_mode, gain=GAIN, clip=CLIP,
-        )  # fmt: skip
-        fixed_llr[group] = out["llr"].reshape(RES, 4, bits)
+# Points of the full grid that miss the criterion, run whether or not they are in the subset
+KNOWN_ISSUES = {
+    ("hs", "64qam", "high", "lmmse", 6.0): SIGMA_E_ROUNDING,
+    ("cpe", "64qam", "high", "lmmse", 6.0): SIGMA_E_ROUNDING,
+}
 
-    # Compare where neither side is clipped and the value is well above one LSB
-    usable = (np.abs(fixed_llr) < CLIP) & (np.abs(expected) < CLIP - 1) & (np.abs(expected) > 4)
-    assert usable.sum() > 500, f"only {usable.sum()} usable LLRs"
-    x, f = expected[usable], fixed_llr[usable]
-    slope = float(np.dot(f, x) / np.dot(x, x))
-    agree = float(np.mean(np.sign(f) == np.sign(x)))
-    print(f"{detector}, {bits} bits, {snr_db:.0f} dB: {usable.sum()} LLRs, slope {slope:.4f}, sign agreement {agree:.4f}")
-    assert abs(slope - 1.0) < 0.05, f"{detector} LLR scale {slope:.4f} against the float model"
-    assert agree > 0.99, f"{detector} LLR signs agree on only {agree:.4f}"
+
+def _points():
+    selected = [(*configuration, offset) for configuration in SUBSET for offset, _ in llr_scale.POINTS]
+    selected += [point for point in KNOWN_ISSUES if point not in selected]
+    params = []
+    for point in selected:
+        build, modulation, channel, detector, offset = point
+        snr = OPERATING_SNR[(build, modulation, channel, detector)] + offset
+        marks = [pytest.mark.known_issue(reason=KNOWN_ISSUES[point])] if point in KNOWN_ISSUES else []
+        params.append(pytest.param(*point, id=f"{build}-{modulation}-{channel}-{detector}-{snr:g}dB", marks=marks))
+    return params
+
+
+@pytest.mark.parametrize("build, modulation, channel, detector, offset", _points())
+def test_llr_scale_matches_float(build, modulation, channel, detector, offset):
+    """Fixed LLR magnitudes and signs against the float max-log LLRs times the gain."""
+    snr = OPERATING_SNR[(build, modulation, channel, detector)] + offset
+    gains = dict(llr_scale.POINTS)[offset]
+    print(f"llr scale: {build} {modulation} {channel} {detector} at {snr:.1f} dB, seed {SEED}", flush=True)
+    result = llr_scale.measure(build, modulation, channel, detector, snr, SEED, gains)
+    print(f"llr scale: {llr_scale.summary(result)}", flush=True)
+    reasons = llr_scale.failures(result)
+    assert not reasons, "; ".join(reasons)
