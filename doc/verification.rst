@@ -26,9 +26,9 @@ File                                   Checks
 ``dv/tests/model/test_fixed.py``       Fixed-point model: word bounds, QRD against scipy within the
                                        orthonormality bound, reciprocal bound, survivor tie order,
                                        LMMSE against float, clamp and saturation rules
-``dv/tests/model/test_llr_scale.py``   Slope and sign agreement of the unclipped fixed-point LLRs
-                                       against the float max-log LLRs, 4x4, every modulation, both
-                                       detectors
+``dv/tests/model/test_llr_scale.py``   Magnitude and sign of the fixed-point LLRs against the float
+                                       max-log LLRs times the gain, both builds, every modulation,
+                                       both detectors, three channels, two SNRs (see LLR scale)
 ``dv/tests/top/test_txn.py``           Job rules of the transaction model without a simulator,
                                        including the outcomes an abort of a running job may have
 ``dv/tests/top/test_cpe_txn.py``       DMA rules of the CPE model (``cpe.py``): group geometry, memory
@@ -37,6 +37,95 @@ File                                   Checks
                                        CPE port monitor's status block order fed good and bad write
                                        sequences
 ====================================== ==============================================================
+
+LLR scale
+~~~~~~~~~
+
+The arithmetic specification makes the packer's output the max-log LLR in natural-log
+units times the gain, rounded to an integer and clamped to the clip. The internal LLRs of
+both detectors carry 4 fraction bits, and the packer multiplies them by the gain (8
+fraction bits) and drops 12 bits. ``test_llr_scale`` checks this relation on the
+fixed-point model. The model and the float reference of the same detector (LMMSE, or
+K-best with the K of the accuracy study, 8 or 16 for 64-QAM) are given the same 16-bit H
+and y, at 2048 per unit amplitude, and the same 20-bit sigma. Each output LLR F is
+compared with X, the float LLR times the gain, both in output LSBs, at a clip of 127.
+Exhaustive ML is not the reference here, because a K-best list LLR differs from the full
+max-log LLR by design.
+
+The grid is both builds, every modulation, both detectors and the uncorrelated, 5-degree
+and 2-degree channels of the Kronecker model, each at two SNRs: the float model's SNR at
+BER 1e-3 as ``make accuracy`` finds it, rounded to 0.5 dB, and 6 dB above that. Both SNRs
+are run at gain 1, where an LSB is one natural-log unit and LLRs from 8 to 118.5 units
+are compared. The operating point is also run at gain 8, the gain of the accuracy study,
+which compares LLRs from 1 to 14.8 units. Gain 8 is not run 6 dB above the operating
+point, where so few LLRs fall below its clip that some points would need more than ten
+thousand groups. One-RB groups are drawn on seed 1, 16 at a time, until every gain has
+1,000 ratios.
+
+=================== ============================= ===============================================
+Quantity            Limit                         Reason
+=================== ============================= ===============================================
+LLRs compared       8 <= abs(X) <= 118.5 LSBs,    The output rounding of half an LSB moves a ratio
+                    and the float list holds both by at most 1/16 at 8 LSBs, which is inside the
+                    hypotheses                    band below. Above 127 / 1.0715 a fixed value
+                                                  inside the band could reach the clip. The set is
+                                                  chosen on X alone, so a fixed LLR that is clipped
+                                                  or missing a hypothesis still counts.
+Median of F / X     0.9333 to 1.0715              Max-log LLRs scale with 1 / sigma^2, so a common
+                                                  factor r on the LLRs is what a detector gives
+                                                  with its noise variance off by 10 log10 r dB.
+                                                  The requirement allows the fixed-point model
+                                                  0.3 dB against the float model.
+Sign reversals      At most 1e-3 of the LLRs with Neither the rounding nor a scale inside the
+                    abs(X) >= 8 LSBs, clipped and band can reverse such an LLR, so a reversal is
+                    missing ones included         a different decision (another K-best list or
+                                                  another slice). At the operating point a
+                                                  reversal rate of the target BER would add as
+                                                  many errors as the float model makes. The BER
+                                                  comparison of ``make accuracy`` judges hard
+                                                  decisions more finely.
+Ratios              1,000 per gain and SNR, in at The median's standard error is then far inside
+                    most 4,096 groups             the band. A point with fewer ratios fails.
+=================== ============================= ===============================================
+
+The 5th and 95th percentiles of F / X are printed and written to the accuracy results,
+but they are not judged. The median does not see an error that only a minority of the
+LLRs carry, for example the groups of one shared exponent.
+
+``make accuracy`` runs the whole grid of 72 points, after the BER search of each
+configuration and at the operating point which that search has just found, and fails
+when a point misses the criterion. ``make accuracy ACCURACY_ARGS="--no-ml --llr-only"``
+searches the float operating points and runs the grid without the fixed-point BER. CI
+runs a subset as 25 test items of ``make test``: 12 configurations, in which every build
+and detector meets each modulation once and each channel once, at both SNRs, and the
+points of the grid that are known issues. The operating points are typed into the test
+from a ``make accuracy`` run on seed 1, and every point of the subset needs at most 368
+groups. The 2-degree K-best points of the 8x8 model at 16-QAM and 64-QAM, which need 1,072
+to 2,240 groups, are among those left out. The 25 items took 28 s of CPU time and 165 MB
+in one process (``python3 -m pytest dv/tests/model/test_llr_scale.py``).
+
+The whole grid, run by ``make accuracy ACCURACY_ARGS="--no-ml --llr-only"`` in 25 minutes
+with two configurations at a time, found the operating points that the test holds. Its
+results:
+
+========== ====== ================ ===================
+Detector   Gain   Points that meet Medians of those
+========== ====== ================ ===================
+LMMSE      1      34 of 36         0.9656 to 1.0386
+LMMSE      8      18 of 18         0.9923 to 1.0427
+K-best     1      36 of 36         0.9959 to 1.0120
+K-best     8      18 of 18         0.9968 to 1.0091
+========== ====== ================ ===================
+
+Signs differed only at the 2-degree K-best points of the 8x8 model at 16-QAM and 64-QAM,
+in at most 49 of 1,290,172 LLRs. The two points that miss are 64-QAM LMMSE on 2-degree
+channels 6 dB above the operating point, at 56.5 dB in the 4x4 model (median 0.9037) and
+at 59.0 dB in the 8x8 model (median 0.9098). They stay in the test as known issues. Ingest
+rounds sigma_e to an integer, and at these SNRs it is 3 to 15, so every LLR of a group is
+scaled by the square of the exact sigma_e over the rounded one. At 56.5 dB in the 4x4
+model, 112 of the first 144 groups have exponent 4 and a sigma_e of 8 for an exact 7.56,
+which gives 0.893. The same rounding lowers single groups at the operating points of both
+configurations, whose 5th percentiles are 0.83 to 0.88.
 
 Unit tests
 ----------
