@@ -45,7 +45,7 @@ Architecture review
      - medium
      - K-best scale 1/(Es sigma_e^2), the gain applied once in the packer, and missing
        hypotheses forced to the clip after the gain.
-     - ``test_pack`` missing_hypothesis_with_gain_below_one; ``test_llr_scale`` (both detectors' LLRs against the float max-log LLRs times the gain, median ratio within 0.3 dB of one, at gains 1 and 8); the RTL equals the model bit for bit in ``test_top_hs[random_*]``
+     - ``test_pack`` missing_hypothesis_with_gain_below_one; ``test_llr_slope`` (both detectors' unclipped 4x4 LLRs against the float max-log LLRs, slope within 5 % of one) and ``test_llr_scale`` (both builds against the float max-log LLRs times the gain, median ratio within 0.3 dB of one, at gains 1 and 8); the RTL equals the model bit for bit in ``test_top_hs[random_*]``
    * - DR4
      - y shifted by the exponent of H saturates for most REs at 16-QAM and above.
      - medium

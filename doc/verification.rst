@@ -29,6 +29,9 @@ File                                   Checks
 ``dv/tests/model/test_llr_scale.py``   Magnitude and sign of the fixed-point LLRs against the float
                                        max-log LLRs times the gain, both builds, every modulation,
                                        both detectors, three channels, two SNRs (see LLR scale)
+``dv/tests/model/test_llr_slope.py``   Slope of the unclipped 4x4 LLRs of both detectors against
+                                       the float max-log LLRs at unit gain, within 5 % of one, at
+                                       one SNR per modulation on uncorrelated channels
 ``dv/tests/top/test_txn.py``           Job rules of the transaction model without a simulator,
                                        including the outcomes an abort of a running job may have
 ``dv/tests/top/test_cpe_txn.py``       DMA rules of the CPE model (``cpe.py``): group geometry, memory
