@@ -15,6 +15,14 @@ random initial state (``--x-initial unique`` and ``+verilator+rand+reset+2``), a
 fixed seed per build that ``PMD_SEED`` overrides. Every test has a cycle watchdog, and a
 time-out fails the test.
 
+The top-level and unit testbenches hold the RTL in reset from time zero until the test
+has driven ``rst_n`` low for a clock edge. A flop that is initialized to 0 at time
+zero and set by the first clock edge with ``rst_n`` low gates the testbench's ``rst_n``
+into the reset of everything below it, so the checkers never judge the random state
+before the first reset, whatever value ``rst_n`` starts with. The checkers themselves are
+not relaxed for this. Note that Verilator takes a clock whose random initial value is 1
+as a rising edge at the first evaluation, before a test can drive ``rst_n``.
+
 Models
 ------
 
@@ -45,9 +53,16 @@ Each hard unit has a testbench of its own in ``dv/tests/unit``, run for the hand
 the CPE parameters wherever the unit has both. The DMA benches run the CPE parameters
 only, and the reciprocal, clock gate and RAM benches do not depend on the build. The
 ingest, packer, register file and job queue benches also run the handset parameters
-without the DMA, as ``pmd_top_hs`` builds these units. The ingest, packer and register
-file benches hold their unit in reset from time zero until the test first drives ``rst_n``
-low, so that the checkers never judge the random state before the first reset.
+without the DMA, as ``pmd_top_hs`` builds these units.
+
+The first test of every unit simulation checks the reset from time zero before it starts
+the clock (``dv/tests/pmd_reset.py``). It sets ``rst_n`` high before the first
+evaluation, so that a rising edge at that evaluation sees it high, keeps it high for one
+time step, and fails unless the bench's gated reset and every ``rst_n`` below the bench's
+top level still read 0. Later tests of the same simulation start from the state that the
+test before left, so the check is made once per simulation. The RAM wrappers have no
+reset, so their benches have nothing to hold and make no such check. The top-level
+testbenches are not checked this way.
 
 Every bench that builds a RAM wrapper binds ``pmd_ram_checker``. It fails a simulation
 in which a ``pmd_ram_1r1w`` reads the word that it writes in the same cycle, because the

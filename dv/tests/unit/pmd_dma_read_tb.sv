@@ -78,49 +78,60 @@ module pmd_dma_read_tb
     output logic [GROUP_IDX_W-1:0] fault_group_index
 );
 
+  // Hold the unit in reset from time zero until the test has driven rst_n low for a
+  // clock edge, because the checkers would otherwise judge the random state before it.
+  logic powered = 1'b0;
+  logic unit_rst_n;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) powered <= 1'b1;
+  end
+
+  assign unit_rst_n = rst_n && powered;
+
   pmd_axi_if axi (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(unit_rst_n)
   );
   pmd_ring_if ring (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(unit_rst_n)
   );
   pmd_job_if job (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(unit_rst_n)
   );
   pmd_flush_if flush (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(unit_rst_n)
   );
   pmd_axis_if #(
       .DATA_W(AXIS_W),
       .USER_W(1)
   ) ch (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(unit_rst_n)
   );
   pmd_axis_if #(
       .DATA_W(AXIS_W),
       .USER_W(1)
   ) re (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(unit_rst_n)
   );
   pmd_fault_if write_fault (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(unit_rst_n)
   );
   pmd_fault_if fault (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(unit_rst_n)
   );
 
   // Read side under test
   pmd_dma_read_side u_read_side (
       .clk        (clk),
-      .rst_n      (rst_n),
+      .rst_n      (unit_rst_n),
       .axi        (axi),
       .ring       (ring),
       .job        (job),

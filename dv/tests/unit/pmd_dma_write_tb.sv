@@ -66,35 +66,46 @@ module pmd_dma_write_tb
     output logic [GROUP_IDX_W-1:0] fault_group_index
 );
 
+  // Hold the unit in reset from time zero until the test has driven rst_n low for a
+  // clock edge, because the checkers would otherwise judge the random state before it.
+  logic powered = 1'b0;
+  logic unit_rst_n;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) powered <= 1'b1;
+  end
+
+  assign unit_rst_n = rst_n && powered;
+
   desc_t     start_desc;
   llr_user_t llr_user;
 
   pmd_axi_if u_axi (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(unit_rst_n)
   );
   pmd_job_if u_job (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(unit_rst_n)
   );
   pmd_axis_if #(
       .DATA_W(AXIS_W),
       .USER_W(LLR_USER_W)
   ) u_llr (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(unit_rst_n)
   );
   pmd_status_if u_group_status (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(unit_rst_n)
   );
   pmd_status_if u_retired (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(unit_rst_n)
   );
   pmd_fault_if u_fault (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(unit_rst_n)
   );
 
   // Write channels
@@ -120,7 +131,7 @@ module pmd_dma_write_tb
   assign u_axi.rresp   = '0;
   assign u_axi.rlast   = 1'b0;
   assign u_axi.rvalid  = 1'b0;
-  assign u_axi.rready  = rst_n;
+  assign u_axi.rready  = unit_rst_n;
 
   // Job start as the queue hands it to ingest
   always_comb begin
@@ -188,7 +199,7 @@ module pmd_dma_write_tb
 
   pmd_dma_write u_dut (
       .clk         (clk),
-      .rst_n       (rst_n),
+      .rst_n       (unit_rst_n),
       .axi         (u_axi),
       .job         (u_job),
       .llr         (u_llr),
@@ -200,7 +211,7 @@ module pmd_dma_write_tb
   // Check the master side of the bus, as the bind on the CPE DMA does
   pmd_axi_checker u_axi_checker (
       .clk    (clk),
-      .rst_n  (rst_n),
+      .rst_n  (unit_rst_n),
       .awid   (u_axi.awid),
       .awaddr (u_axi.awaddr),
       .awlen  (u_axi.awlen),

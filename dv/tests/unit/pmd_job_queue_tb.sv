@@ -47,6 +47,17 @@ module pmd_job_queue_tb
     output logic                      completion_push
 );
 
+  // Hold the units in reset from time zero until the test has driven rst_n low for a
+  // clock edge, because the checkers would otherwise judge the random state before it.
+  logic powered = 1'b0;
+  logic unit_rst_n;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) powered <= 1'b1;
+  end
+
+  assign unit_rst_n = rst_n && powered;
+
   localparam int unsigned NR = CPE ? NR_CPE : NR_HS;
   localparam int unsigned NT_MAX = CPE ? NT_MAX_CPE : NT_MAX_HS;
 
@@ -55,31 +66,31 @@ module pmd_job_queue_tb
 
   pmd_ctrl_if u_ctrl (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(unit_rst_n)
   );
   pmd_job_if u_job (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(unit_rst_n)
   );
   pmd_abort_if u_abort (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(unit_rst_n)
   );
   pmd_status_if u_status (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(unit_rst_n)
   );
   pmd_table_if u_tables (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(unit_rst_n)
   );
   pmd_ring_if u_ring (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(unit_rst_n)
   );
   pmd_fault_if u_fault[4] (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(unit_rst_n)
   );
 
   // Ingest side of the job interface
@@ -146,7 +157,7 @@ module pmd_job_queue_tb
       .CPE   (CPE)
   ) u_regs (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          (unit_rst_n),
       .psel           (psel),
       .penable        (penable),
       .pwrite         (pwrite),
@@ -176,7 +187,7 @@ module pmd_job_queue_tb
       .DMA   (DMA)
   ) u_job_queue (
       .clk      (clk),
-      .rst_n    (rst_n),
+      .rst_n    (unit_rst_n),
       .ctrl     (u_ctrl.queue),
       .job      (u_job.queue),
       .abort_bus(u_abort.queue),

@@ -60,6 +60,17 @@ module pmd_kbest_tb
     output logic [                LINKS*K_W-1:0] link_parents
 );
 
+  // Hold the units in reset from time zero until the test has driven rst_n low for a
+  // clock edge, because the checkers would otherwise judge the random state before it.
+  logic powered = 1'b0;
+  logic unit_rst_n;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) powered <= 1'b1;
+  end
+
+  assign unit_rst_n = rst_n && powered;
+
   localparam int unsigned COUNT_W = 8;
 
   logic               enable;
@@ -73,21 +84,21 @@ module pmd_kbest_tb
       .NT_MAX(NT_MAX)
   ) vec (
       .clk  (gated_clk),
-      .rst_n(rst_n)
+      .rst_n(unit_rst_n)
   );
 
   pmd_grp_info_if #(
       .NT_MAX(NT_MAX)
   ) info (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(unit_rst_n)
   );
 
   pmd_grp_info_if #(
       .NT_MAX(NT_MAX)
   ) kbest_info (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(unit_rst_n)
   );
 
   pmd_grp_param_if #(
@@ -95,7 +106,7 @@ module pmd_kbest_tb
       .NT_MAX(NT_MAX)
   ) param (
       .clk  (gated_clk),
-      .rst_n(rst_n)
+      .rst_n(unit_rst_n)
   );
 
   pmd_kbest_list_if #(
@@ -103,21 +114,21 @@ module pmd_kbest_tb
       .LANES (LANES)
   ) final_list (
       .clk  (gated_clk),
-      .rst_n(rst_n)
+      .rst_n(unit_rst_n)
   );
 
   pmd_llr_if #(
       .NT_MAX(NT_MAX)
   ) detector (
       .clk  (gated_clk),
-      .rst_n(rst_n)
+      .rst_n(unit_rst_n)
   );
 
   // Register the RE vector once on the free clock, as the MVE does after the RE issue
   assign issue_tag = re_tag_t'(in_tag);
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       vec.valid <= 1'b0;
     end else begin
       vec.valid <= in_valid;
@@ -181,7 +192,7 @@ module pmd_kbest_tb
   // Gate the K-best clock
   pmd_kbest_gate u_gate (
       .clk         (clk),
-      .rst_n       (rst_n),
+      .rst_n       (unit_rst_n),
       .re_issue    (in_valid && issue_tag.kbest),
       .llr_valid   (detector.valid),
       .group_take  (group_take),
@@ -191,7 +202,7 @@ module pmd_kbest_tb
       .enable      (enable)
   );
 
-  assign hold = clk_force || !rst_n;
+  assign hold = clk_force || !unit_rst_n;
 
   pmd_clock_gate u_clock_gate (
       .clk         (clk),
@@ -205,7 +216,7 @@ module pmd_kbest_tb
       .RE_INTERVAL(RE_INTERVAL)
   ) u_kbest (
       .clk        (gated_clk),
-      .rst_n      (rst_n),
+      .rst_n      (unit_rst_n),
       .in         (vec),
       .param      (param),
       .info       (kbest_info),
@@ -218,7 +229,7 @@ module pmd_kbest_tb
       .RE_INTERVAL(RE_INTERVAL)
   ) u_list_llr (
       .clk  (gated_clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .in   (final_list),
       .param(param),
       .out  (detector)
@@ -233,7 +244,7 @@ module pmd_kbest_tb
   end
 
   always_ff @(posedge gated_clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       tree_count <= '0;
       list_count <= '0;
     end else begin

@@ -37,12 +37,23 @@ module pmd_list_llr_tb
     output logic                         busy
 );
 
+  // Hold the unit in reset from time zero until the test has driven rst_n low for a
+  // clock edge, because the checker would otherwise judge the random state before it.
+  logic powered = 1'b0;
+  logic unit_rst_n;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) powered <= 1'b1;
+  end
+
+  assign unit_rst_n = rst_n && powered;
+
   pmd_kbest_list_if #(
       .NT_MAX(NT_MAX),
       .LANES (LANES)
   ) final_list (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(unit_rst_n)
   );
 
   pmd_grp_param_if #(
@@ -50,14 +61,14 @@ module pmd_list_llr_tb
       .NT_MAX(NT_MAX)
   ) param (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(unit_rst_n)
   );
 
   pmd_llr_if #(
       .NT_MAX(NT_MAX)
   ) detector (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(unit_rst_n)
   );
 
   // Drive the final list
@@ -110,7 +121,7 @@ module pmd_list_llr_tb
       .RE_INTERVAL(RE_INTERVAL)
   ) u_list_llr (
       .clk  (clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .in   (final_list),
       .param(param),
       .out  (detector)
@@ -122,7 +133,7 @@ module pmd_list_llr_tb
   logic [COUNT_W-1:0] in_flight;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       in_flight <= '0;
     end else begin
       in_flight <= in_flight + COUNT_W'(final_list.hdr_valid) - COUNT_W'(detector.valid);

@@ -28,11 +28,22 @@ module pmd_lmmse_llr_tb
     output logic [     NT_MAX*Q_MAX-1:0] out_missing
 );
 
+  // Hold the unit in reset from time zero until the test has driven rst_n low for a
+  // clock edge, because the checker would otherwise judge the random state before it.
+  logic powered = 1'b0;
+  logic unit_rst_n;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) powered <= 1'b1;
+  end
+
+  assign unit_rst_n = rst_n && powered;
+
   pmd_vec_if #(
       .NT_MAX(NT_MAX)
   ) vec (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(unit_rst_n)
   );
 
   pmd_grp_param_if #(
@@ -40,14 +51,14 @@ module pmd_lmmse_llr_tb
       .NT_MAX(NT_MAX)
   ) param (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(unit_rst_n)
   );
 
   pmd_llr_if #(
       .NT_MAX(NT_MAX)
   ) detector (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(unit_rst_n)
   );
 
   // Unpack the RE vector
@@ -94,7 +105,7 @@ module pmd_lmmse_llr_tb
       .NT_MAX(NT_MAX)
   ) u_lmmse_llr (
       .clk  (clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .in   (vec),
       .param(param),
       .out  (detector)

@@ -40,12 +40,23 @@ module pmd_mve_tb
     output logic [NT_MAX*KB_Z_W-1:0] out_x_im
 );
 
+  // Hold the unit in reset from time zero until the test has driven rst_n low for a
+  // clock edge, because the checker would otherwise judge the random state before it.
+  logic powered = 1'b0;
+  logic unit_rst_n;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) powered <= 1'b1;
+  end
+
+  assign unit_rst_n = rst_n && powered;
+
   pmd_re_if #(
       .NR (NR),
       .Y_W(Y_W)
   ) re (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(unit_rst_n)
   );
 
   pmd_grp_param_if #(
@@ -53,14 +64,14 @@ module pmd_mve_tb
       .NT_MAX(NT_MAX)
   ) param (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(unit_rst_n)
   );
 
   pmd_vec_if #(
       .NT_MAX(NT_MAX)
   ) vec (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(unit_rst_n)
   );
 
   pmd_mve #(
@@ -69,7 +80,7 @@ module pmd_mve_tb
       .Y_W   (Y_W)
   ) dut (
       .clk  (clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .re   (re.sink),
       .param(param.sink),
       .out  (vec.source)

@@ -49,12 +49,23 @@ module pmd_qrd_tb
     output logic [GROUP_IDX_W-1:0] fault_group_index
 );
 
+  // Hold the unit in reset from time zero until the test has driven rst_n low for a
+  // clock edge, because the checkers would otherwise judge the random state before it.
+  logic powered = 1'b0;
+  logic unit_rst_n;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) powered <= 1'b1;
+  end
+
+  assign unit_rst_n = rst_n && powered;
+
   pmd_qrd_in_if #(
       .NR    (NR),
       .NT_MAX(NT_MAX)
   ) qrd_in (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(unit_rst_n)
   );
 
   pmd_qrd_out_if #(
@@ -62,12 +73,12 @@ module pmd_qrd_tb
       .NT_MAX(NT_MAX)
   ) qrd_out (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(unit_rst_n)
   );
 
   pmd_fault_if qrd_fault (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(unit_rst_n)
   );
 
   pmd_qrd #(
@@ -75,7 +86,7 @@ module pmd_qrd_tb
       .NT_MAX(NT_MAX)
   ) u_qrd (
       .clk  (clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .in   (qrd_in),
       .out  (qrd_out),
       .fault(qrd_fault)

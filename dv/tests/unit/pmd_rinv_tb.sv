@@ -51,12 +51,23 @@ module pmd_rinv_tb
     input logic [BANKS*MODS*LABEL_W-1:0] label_table
 );
 
+  // Hold the unit in reset from time zero until the test has driven rst_n low for a
+  // clock edge, because the checkers would otherwise judge the random state before it.
+  logic powered = 1'b0;
+  logic unit_rst_n;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) powered <= 1'b1;
+  end
+
+  assign unit_rst_n = rst_n && powered;
+
   pmd_qrd_out_if #(
       .NR    (NR),
       .NT_MAX(NT_MAX)
   ) selected (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(unit_rst_n)
   );
 
   pmd_grp_param_if #(
@@ -64,12 +75,12 @@ module pmd_rinv_tb
       .NT_MAX(NT_MAX)
   ) param (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(unit_rst_n)
   );
 
   pmd_table_if tables (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(unit_rst_n)
   );
 
   pmd_rinv #(
@@ -77,7 +88,7 @@ module pmd_rinv_tb
       .NT_MAX(NT_MAX)
   ) dut (
       .clk   (clk),
-      .rst_n (rst_n),
+      .rst_n (unit_rst_n),
       .in    (selected.sink),
       .param (param.source),
       .labels(tables.label_user)

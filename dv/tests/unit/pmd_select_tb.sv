@@ -52,12 +52,23 @@ module pmd_select_tb
     input logic [TABLE_W-1:0] thresholds
 );
 
+  // Hold the unit in reset from time zero until the test has driven rst_n low for a
+  // clock edge, because the checker would otherwise judge the random state before it.
+  logic powered = 1'b0;
+  logic unit_rst_n;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) powered <= 1'b1;
+  end
+
+  assign unit_rst_n = rst_n && powered;
+
   pmd_qrd_out_if #(
       .NR    (NR),
       .NT_MAX(NT_MAX)
   ) qrd (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(unit_rst_n)
   );
 
   pmd_qrd_out_if #(
@@ -65,12 +76,12 @@ module pmd_select_tb
       .NT_MAX(NT_MAX)
   ) selected (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(unit_rst_n)
   );
 
   pmd_table_if tables (
       .clk  (clk),
-      .rst_n(rst_n)
+      .rst_n(unit_rst_n)
   );
 
   pmd_select #(
@@ -78,7 +89,7 @@ module pmd_select_tb
       .NT_MAX(NT_MAX)
   ) dut (
       .clk  (clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .in   (qrd.sink),
       .out  (selected.source),
       .tables(tables.threshold_user)

@@ -8,6 +8,7 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 from cocotb.utils import get_sim_time
 
 import pmd_sim
+from pmd_reset import check_reset_held
 
 PERIOD_NS = 10
 CYCLES = 4000
@@ -43,6 +44,7 @@ class EdgeMonitor:
 
 
 async def _reset(dut):
+    await check_reset_held(dut)
     dut.rst_n.value = 0
     dut.enable.value = 0
     dut.force_enable.value = 1

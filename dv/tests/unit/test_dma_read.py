@@ -12,6 +12,7 @@ from cocotb.triggers import FallingEdge, RisingEdge
 from cocotbext.axi.axi_channels import AxiARBus, AxiARSink, AxiRBus, AxiRSource, AxiRTransaction
 
 import pmd_sim
+from pmd_reset import check_reset_held
 
 SOURCES = [
     "rtl/pmd_pkg.sv",
@@ -347,6 +348,7 @@ class Bench:
 
     async def start(self):
         dut = self.dut
+        await check_reset_held(dut)
         Clock(dut.clk, 10, unit="ns").start(start_high=False)
         dut.rst_n.value = 0
         for name in ("ring_enable", "ring_base", "ring_size", "ring_tail", "ring_halted",

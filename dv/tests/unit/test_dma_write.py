@@ -12,6 +12,7 @@ from cocotbext.axi import AxiWriteBus
 from cocotbext.axi.axi_channels import AxiAWSink, AxiBSource, AxiBTransaction, AxiWSink
 
 import pmd_sim
+from pmd_reset import check_reset_held
 from pmd_model.packets import Status, llrs_to_beats
 
 PERIOD_NS = 10
@@ -467,6 +468,7 @@ def job_groups(bench, job, indices=None):
 
 
 async def started(dut, seed, latency=4):
+    await check_reset_held(dut)
     bench = Bench(dut, seed, latency)
     await bench.reset()
     return bench
@@ -661,6 +663,7 @@ async def reset_mid_burst(dut):
 @cocotb.test()
 async def first_cycle_after_reset(dut):
     """A job start in the first cycle after reset and its first beat in the next."""
+    await check_reset_held(dut)
     bench = Bench(dut, 9)
     job = Job(2, 0x71, 2, 1, 2, 2, 0x7800_0000)
     bench.start(job)

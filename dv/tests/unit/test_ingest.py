@@ -12,6 +12,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 
 import pmd_sim
+from pmd_reset import check_reset_held
 from pmd_model import fixed
 
 BUILDS = {
@@ -715,6 +716,7 @@ class Bench:
             getattr(dut, name).value = 0
 
     async def start(self):
+        await check_reset_held(self.dut)
         self.idle_inputs()
         self.dut.rst_n.value = 0
         Clock(self.dut.clk, PERIOD_NS, unit="ns").start(start_high=False)

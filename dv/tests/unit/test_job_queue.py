@@ -30,6 +30,7 @@ from ctrl_bench import (
     reset,
     start_clock,
 )
+from pmd_reset import check_reset_held
 from pmd_model.queue_model import (
     FAULT_ABORTED,
     FAULT_DESC_DUP_ID,
@@ -416,6 +417,7 @@ async def start_bench(dut):
     cpe = _cpe()
     bench = QueueBench(dut, cpe)
     bench.quiet()
+    await check_reset_held(dut)
     dut.rst_n.value = 0
     start_clock(dut)
     await reset(dut)

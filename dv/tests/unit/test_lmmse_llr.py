@@ -11,6 +11,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 import pmd_sim
+from pmd_reset import check_reset_held
 from pmd_tags import CTX, pack_tag, unpack_tag
 from pmd_model import fixed
 
@@ -127,6 +128,7 @@ class Bench:
 
     async def start(self):
         dut = self.dut
+        await check_reset_held(dut)
         for name in ("in_valid", "param_valid"):
             getattr(dut, name).value = 0
         dut.in_tag.value = 0

@@ -12,6 +12,7 @@ from cocotb.handle import Deposit
 from cocotb.triggers import FallingEdge, ReadOnly
 
 import pmd_sim
+from pmd_reset import check_reset_held
 from pmd_model import fixed
 
 SOURCES = [
@@ -105,6 +106,11 @@ class Bench:
         self.nr = nr
         self.nt_max = nt_max
         self.y_w = y_w
+
+    async def start(self):
+        await check_reset_held(self.dut)
+        Clock(self.dut.clk, 10, unit="ns").start(start_high=False)
+        await self.reset()
 
     async def reset(self, cycles=3):
         dut = self.dut
@@ -267,8 +273,7 @@ async def mve_random_groups(dut):
     build, nr, nt_max, y_w = build_setup()
     rng = random.Random(cocotb.RANDOM_SEED)
     bench = Bench(dut, nr, nt_max, y_w)
-    Clock(dut.clk, 10, unit="ns").start(start_high=False)
-    await bench.reset()
+    await bench.start()
     groups = [make_group(rng, serial, nt_max, nr, y_w) for serial in range(RANDOM_GROUPS[build])]
     sent, outputs = await bench.run(groups, rng, slow_chance=0.2, param_gap_range=(nt_max, 60), immediate_chance=0.5)
     _, saturated = compare(dut, sent, outputs, "random groups")
@@ -280,8 +285,7 @@ async def mve_full_rate(dut):
     build, nr, nt_max, y_w = build_setup()
     rng = random.Random(cocotb.RANDOM_SEED + 1)
     bench = Bench(dut, nr, nt_max, y_w)
-    Clock(dut.clk, 10, unit="ns").start(start_high=False)
-    await bench.reset()
+    await bench.start()
 
     # Minimum-size groups back to back, each RE at the RE interval, first REs right after the broadcast
     groups = [make_group(rng, serial, nt_max, nr, y_w) for serial in range(40)]
@@ -299,8 +303,7 @@ async def mve_read_after_broadcast(dut):
     build, nr, nt_max, y_w = build_setup()
     rng = random.Random(cocotb.RANDOM_SEED + 3)
     bench = Bench(dut, nr, nt_max, y_w)
-    Clock(dut.clk, 10, unit="ns").start(start_high=False)
-    await bench.reset()
+    await bench.start()
 
     # Short groups whose first RE follows the broadcast in the next cycle, while its rows are still
     # being written to the context store
@@ -321,8 +324,7 @@ async def mve_reset_in_flight(dut):
     build, nr, nt_max, y_w = build_setup()
     rng = random.Random(cocotb.RANDOM_SEED + 2)
     bench = Bench(dut, nr, nt_max, y_w)
-    Clock(dut.clk, 10, unit="ns").start(start_high=False)
-    await bench.reset()
+    await bench.start()
 
     # Start a group, then reset with REs inside the pipeline
     group = make_group(rng, 0, nt_max, nr, y_w)
@@ -353,8 +355,7 @@ async def _probe_start(dut):
     build, nr, nt_max, y_w = build_setup()
     rng = random.Random(1)
     bench = Bench(dut, nr, nt_max, y_w)
-    Clock(dut.clk, 10, unit="ns").start(start_high=False)
-    await bench.reset()
+    await bench.start()
     return bench, rng, make_group(rng, 5, nt_max, nr, y_w), nt_max
 
 

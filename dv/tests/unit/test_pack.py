@@ -11,6 +11,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 import pmd_sim
+from pmd_reset import check_reset_held
 from pmd_tags import CTX, pack_tag
 from pmd_model import fixed
 
@@ -181,6 +182,7 @@ class Bench:
 
     async def start(self):
         dut = self.dut
+        await check_reset_held(dut)
         for name in ("lmmse_valid", "kbest_valid", "info_valid", "info_bus_error", "param_valid", "llr_tready"):
             getattr(dut, name).value = 0
         for name in ("lmmse_tag", "lmmse_llr", "lmmse_missing", "kbest_tag", "kbest_llr", "kbest_missing"):

@@ -12,6 +12,7 @@ from cocotb.handle import Deposit
 from cocotb.triggers import FallingEdge, Timer
 
 import pmd_sim
+from pmd_reset import check_reset_held
 from pmd_model import channel, fixed
 
 BUILDS = {
@@ -345,6 +346,7 @@ class Bench:
 
 async def start(dut):
     name, build = _build()
+    await check_reset_held(dut)
     Clock(dut.clk, 10, unit="ns").start(start_high=False)
     bench = Bench(dut, build, cocotb.RANDOM_SEED)
     await bench.reset()

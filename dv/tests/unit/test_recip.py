@@ -9,6 +9,7 @@ from cocotb.handle import Deposit
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 import pmd_sim
+from pmd_reset import check_reset_held
 from pmd_model import fixed
 
 SOURCES = [
@@ -16,6 +17,7 @@ SOURCES = [
     "rtl/pmd_recip.sv",
     "dv/sva/pmd_recip_checker.sv",
     "dv/sva/pmd_recip_bind.sv",
+    "dv/tests/unit/pmd_recip_tb.sv",
 ]
 TAG_W = 16
 VALUE_W = fixed.RECIP_IN_W
@@ -57,6 +59,7 @@ class Harness:
 
     async def reset(self):
         dut = self.dut
+        await check_reset_held(dut)
         dut.rst_n.value = 0
         dut.in_valid.value = 0
         dut.in_value.value = 0
@@ -174,14 +177,14 @@ async def checker_flags_spurious_result(dut):
 
     # Inject a valid bit in the middle of the pipeline with no input behind it
     await FallingEdge(dut.clk)
-    dut.valid.value = Deposit(1 << 4)
+    dut.u_recip.valid.value = Deposit(1 << 4)
     for _ in range(12):
         await RisingEdge(dut.clk)
 
 
 def test_recip():
     pmd_sim.run(
-        toplevel="pmd_recip",
+        toplevel="pmd_recip_tb",
         sources=SOURCES,
         parameters={"TAG_W": TAG_W},
         build_name="recip",
@@ -193,11 +196,11 @@ def test_recip():
 def test_recip_checker_fires(capfd):
     with pytest.raises(AssertionError, match="checker_flags_spurious_result"):
         pmd_sim.run(
-            toplevel="pmd_recip",
+            toplevel="pmd_recip_tb",
             sources=SOURCES,
             parameters={"TAG_W": TAG_W},
             build_name="recip",
             test_module="test_recip",
             testcase="checker_flags_spurious_result",
         )
-    assert "Assertion failed in pmd_recip.u_recip_checker.a_no_spurious_result" in capfd.readouterr().out
+    assert "Assertion failed in pmd_recip_tb.u_recip.u_recip_checker.a_no_spurious_result" in capfd.readouterr().out

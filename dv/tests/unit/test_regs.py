@@ -53,6 +53,7 @@ from ctrl_bench import (
     start_clock,
     table_words,
 )
+from pmd_reset import check_reset_held
 
 SOURCES = 4
 FAULT_CODES = 16
@@ -106,6 +107,7 @@ def _quiet_inputs(dut):
 
 
 async def _start(dut):
+    await check_reset_held(dut)
     _quiet_inputs(dut)
     dut.rst_n.value = 0
     start_clock(dut)

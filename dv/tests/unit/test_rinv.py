@@ -12,6 +12,7 @@ from cocotb.handle import Deposit
 from cocotb.triggers import FallingEdge, ReadOnly
 
 import pmd_sim
+from pmd_reset import check_reset_held
 from pmd_model import fixed
 
 SOURCES = [
@@ -171,7 +172,8 @@ class Bench:
             await FallingEdge(dut.clk)
         dut.rst_n.value = 1
 
-    def start_clock(self):
+    async def start_clock(self):
+        await check_reset_held(self.dut)
         Clock(self.dut.clk, 10, unit="ns").start(start_high=False)
 
     def load_labels(self, labels):
@@ -321,7 +323,7 @@ async def rinv_random_groups(dut):
     rng = random.Random(cocotb.RANDOM_SEED)
     generator = np.random.default_rng(cocotb.RANDOM_SEED)
     bench = Bench(dut, nr, nt_max)
-    bench.start_clock()
+    await bench.start_clock()
     bench.load_labels(random_label_table(rng))
     await bench.reset()
     groups = []
@@ -338,7 +340,7 @@ async def rinv_every_shape(dut):
     rng = random.Random(cocotb.RANDOM_SEED + 1)
     generator = np.random.default_rng(cocotb.RANDOM_SEED + 1)
     bench = Bench(dut, nr, nt_max)
-    bench.start_clock()
+    await bench.start_clock()
     bench.load_labels(random_label_table(rng))
     await bench.reset()
     groups = []
@@ -361,7 +363,7 @@ async def rinv_group_interval(dut):
     rng = random.Random(cocotb.RANDOM_SEED + 2)
     generator = np.random.default_rng(cocotb.RANDOM_SEED + 2)
     bench = Bench(dut, nr, nt_max)
-    bench.start_clock()
+    await bench.start_clock()
     bench.load_labels(random_label_table(rng))
     await bench.reset()
     period = GROUP_PERIOD[build]
@@ -401,7 +403,7 @@ async def rinv_reset_in_flight(dut):
     rng = random.Random(cocotb.RANDOM_SEED + 3)
     generator = np.random.default_rng(cocotb.RANDOM_SEED + 3)
     bench = Bench(dut, nr, nt_max)
-    bench.start_clock()
+    await bench.start_clock()
     bench.load_labels(random_label_table(rng))
     await bench.reset()
 
@@ -435,7 +437,7 @@ async def checker_flags_withdrawn_group(dut):
     rng = random.Random(1)
     generator = np.random.default_rng(1)
     bench = Bench(dut, nr, nt_max)
-    bench.start_clock()
+    await bench.start_clock()
     bench.load_labels(random_label_table(rng))
     await bench.reset()
 
@@ -454,7 +456,7 @@ async def checker_flags_spurious_broadcast(dut):
     build, nr, nt_max = build_setup()
     rng = random.Random(1)
     bench = Bench(dut, nr, nt_max)
-    bench.start_clock()
+    await bench.start_clock()
     bench.load_labels(random_label_table(rng))
     await bench.reset()
     await FallingEdge(dut.clk)
@@ -469,7 +471,7 @@ async def checker_flags_changed_fields(dut):
     rng = random.Random(1)
     generator = np.random.default_rng(1)
     bench = Bench(dut, nr, nt_max)
-    bench.start_clock()
+    await bench.start_clock()
     bench.load_labels(random_label_table(rng))
     await bench.reset()
 

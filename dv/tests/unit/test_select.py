@@ -11,6 +11,7 @@ from cocotb.handle import Deposit
 from cocotb.triggers import FallingEdge, ReadOnly
 
 import pmd_sim
+from pmd_reset import check_reset_held
 from pmd_model import fixed
 
 SOURCES = [
@@ -118,6 +119,7 @@ class Bench:
 
     async def reset(self):
         dut = self.dut
+        await check_reset_held(dut)
         dut.rst_n.value = 0
         dut.in_valid.value = 0
         dut.out_ready.value = 0
