@@ -12,7 +12,7 @@ BUILD_DIR := build
 SHIPPED_LISTS := rtl/pmd_hs.f rtl/pmd_cpe.f
 LINT_WAIVERS := rtl/lint_waivers.vlt
 FORMAT_FLAGS := --column_limit=100 --indentation_spaces=2
-FORMAT_FILES = $(sort $(wildcard rtl/*.sv rtl/*.svh dv/sva/*.sv dv/macros/*.sv))
+FORMAT_FILES = $(sort $(wildcard rtl/*.sv rtl/*.svh dv/sva/*.sv dv/macros/*.sv dv/formal/*.sv dv/tests/*/*.sv syn/*.sv))
 
 # Simulation models of the ASAP7 memory macros. Lint reads them as modules,
 # and elaboration as black boxes, as synthesis does from their Liberty views.

@@ -622,8 +622,7 @@ module pmd_dma_write_props
     logic [7:0] page_beat;
     axi_ok = u_write.u_dma_aw_checker.reset_seen;
     axi_ok &= 32'(u_write.u_dma_aw_checker.writes) == 32'(u_write.u_issue.issued);
-    axi_ok &= 32'(u_write.u_issue.issued) + 32'(u_write.u_issue.aw_valid) <=
-        DMA_WRITES_OUTSTANDING;
+    axi_ok &= 32'(u_write.u_issue.issued) + 32'(u_write.u_issue.aw_valid) <= DMA_WRITES_OUTSTANDING;
     axi_ok &= !(u_write.u_issue.aw_valid && u_write.u_issue.aw_block) ||
         u_write.u_issue.aw_length == '0;
     axi_ok &= OUT_W'(u_write.u_issue.u_out_queue.read_index +

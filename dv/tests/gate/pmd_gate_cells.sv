@@ -54,9 +54,9 @@ endmodule
 
 module ICGx1_ASAP7_75t_R (
     output GCLK,
-    input ENA,
-    input SE,
-    input CLK
+    input  ENA,
+    input  SE,
+    input  CLK
 );
   reg enable;
   always_latch if (!CLK) enable = ENA | SE;

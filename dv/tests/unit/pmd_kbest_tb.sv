@@ -73,12 +73,12 @@ module pmd_kbest_tb
 
   localparam int unsigned COUNT_W = 8;
 
-  logic               enable;
-  logic               hold;
-  logic               final_slot;
-  logic [COUNT_W-1:0] tree_count;
-  logic [COUNT_W-1:0] list_count;
-  re_tag_t            issue_tag;
+  logic                  enable;
+  logic                  hold;
+  logic                  final_slot;
+  logic    [COUNT_W-1:0] tree_count;
+  logic    [COUNT_W-1:0] list_count;
+  re_tag_t               issue_tag;
 
   pmd_vec_if #(
       .NT_MAX(NT_MAX)
@@ -254,11 +254,11 @@ module pmd_kbest_tb
   end
 
   assign kbest_busy = tree_count != '0;
-  assign list_busy  = list_count != '0;
+  assign list_busy = list_count != '0;
 
   // Pack the LLR interface
   assign out_valid = detector.valid;
-  assign out_tag   = detector.tag;
+  assign out_tag = detector.tag;
 
   always_comb begin
     for (int layer = 0; layer < NT_MAX; layer++) begin

@@ -82,22 +82,22 @@ module pmd_list_llr_tb
     end
   end
 
-  assign final_list.hdr_valid = in_hdr_valid;
-  assign final_list.hdr_tag   = re_tag_t'(in_hdr_tag);
+  assign final_list.hdr_valid      = in_hdr_valid;
+  assign final_list.hdr_tag        = re_tag_t'(in_hdr_tag);
   assign final_list.next_hdr_valid = in_next_hdr_valid;
-  assign final_list.next_ctx = in_next_ctx;
+  assign final_list.next_ctx       = in_next_ctx;
 
   // Drive the group parameter broadcast, with other layers' scales that must be ignored
-  assign param.valid          = param_valid;
-  assign param.store          = {PARAM_UNITS{param_valid}};
-  assign param.ctx            = param_ctx;
-  assign param.kbest          = 1'b1;
-  assign param.rank_deficient = 1'b0;
-  assign param.recip_sat      = 1'b0;
-  assign param.mve_shift      = '0;
-  assign param.ped_shift      = '0;
-  assign param.axis_label     = param_axis_label;
-  assign param.bit_map        = param_bit_map;
+  assign param.valid               = param_valid;
+  assign param.store               = {PARAM_UNITS{param_valid}};
+  assign param.ctx                 = param_ctx;
+  assign param.kbest               = 1'b1;
+  assign param.rank_deficient      = 1'b0;
+  assign param.recip_sat           = 1'b0;
+  assign param.mve_shift           = '0;
+  assign param.ped_shift           = '0;
+  assign param.axis_label          = param_axis_label;
+  assign param.bit_map             = param_bit_map;
 
   always_comb begin
     for (int row = 0; row < NT_MAX; row++) begin
@@ -144,7 +144,7 @@ module pmd_list_llr_tb
 
   // Pack the LLR interface
   assign out_valid = detector.valid;
-  assign out_tag   = detector.tag;
+  assign out_tag = detector.tag;
 
   always_comb begin
     for (int layer = 0; layer < NT_MAX; layer++) begin
