@@ -83,7 +83,7 @@ it.
 | `make formal` | SymbiYosys proofs in `dv/formal` |
 | `make coverage` | `make test` with line, branch and cover-point coverage, failing below 90 % or on a required cover point not hit |
 | `make mutants` | The mutant table in `dv/mutants` against each row's test, and the equivalence proofs |
-| `make accuracy` | Uncoded BER of the fixed-point model against the float64 model |
+| `make accuracy` | Uncoded BER and LLR scale of the fixed-point model against the float64 model |
 | `make synth SYNTH_TOP=...` | OpenROAD flow synthesis at 425 MHz on ASAP7, with a per-unit area report |
 | `make unit-bits SYNTH_TOP=...` | Bits in flops, adders, multipliers and macros per unit of a top |
 | `make fanout SYNTH_TOP=...` | Nets with the most loads in a synthesized netlist, by RTL name (also run by `make synth`) |
@@ -115,7 +115,8 @@ Each figure names the command that measured it. Targets are the requirements'.
 | CPE RE rate, K-best K=8, same job | 8 cycles per RE | 7.994 | `make test` (`test_top_cpe[throughput_kbest8]`) |
 | CPE RE rate, K-best K=16, same job | 16 cycles per RE | 15.983 | `make test` (`test_top_cpe[throughput_kbest16]`) |
 | LLRs and status of both tops against the fixed-point model | equal | equal in every top-level case | `make test` (`test_top_hs`, `test_top_cpe`) |
-| LLR scale of the fixed-point model against float max-log, 4x4, every modulation, both detectors | none set; the test asks for slope 1 within 0.05 | 0.999 to 1.003 | `make test` (`test_llr_scale`) |
+| LLR slope of the fixed-point model against float max-log, 4x4, every modulation, both detectors, uncorrelated channels | none set; the test asks for slope 1 within 0.05 | 0.999 to 1.003 | `make test` (`test_llr_slope`) |
+| LLR scale against float max-log times the gain, 4x4 and 8x8, every modulation, both detectors, 3 channels, at the BER 1e-3 point and 6 dB above | none set; the test asks for a median ratio of 0.933 to 1.072 and at most 1e-3 of the signs reversed | 0.966 to 1.043 at 70 of 72 points, 0.904 and 0.910 at the other two (known issue 8) | `make accuracy ACCURACY_ARGS="--no-ml --llr-only"`, and a subset in `make test` (`test_llr_scale`) |
 | BER gap to float64 max-log at 1e-3, 4x4, 3 modulations, 2 detectors, 3 channels | 0.3 dB | -0.07 to +0.07 dB | `make accuracy ACCURACY_ARGS="--build hs"` |
 | The same for the 8x8 model | 0.3 dB | -0.05 to +0.19 dB | `make accuracy ACCURACY_ARGS="--build cpe --no-ml"` |
 | Fault capture after the faulty input, handset, worst case measured | 2,000 cycles | 571 | `make test` (`test_top_hs[fault_capture_latency]`) |
@@ -126,6 +127,7 @@ Each figure names the command that measured it. Targets are the requirements'.
 | Job queue neither loses nor duplicates a completion, with reset in any cycle | proof | proved (k-induction) | `make formal` |
 | DMA write engine retires every group once and in order, read engine routes every beat to its stream, with reset in any cycle | proof | proved (k-induction) | `make formal` |
 | AXI rules of the DMA read and write engines (valid held with a stable payload, burst shape, 4 KB, WLAST, outstanding limits) | proof | proved (k-induction) | `make formal` |
+| AXI read rules of the descriptor ring reader and the read arbiter (descriptor burst, one read at a time, read IDs, payload held until ready, every beat routed once to the unit of its ID) | proof | proved (k-induction, depth 2 and 3) | `make formal` |
 | Abort drain of a DMA stream once its last read is answered, in cycles with `tready` high, RE / channel stream | 257 / 225 cycles | proved (k-induction) | `make formal` |
 | Group contexts: ingest allocates only a free one, in order, and the packer frees only one it holds, with reset in any cycle | proof | proved (k-induction, assume-guarantee at the packer's ports) | `make formal` |
 | Packer drain reads every RE of a group once and in order (only those issued if the group is aborted), and sends all its data beats before its status beat | proof | proved (k-induction, packer table and RE issue modeled) | `make formal` |
@@ -404,7 +406,7 @@ The test suite passes with these items open. Each has its reason.
    ran out of memory under an 11 GB limit on virtual memory, so its hold at the fast
    corner has not been timed, and `make synth-timing SYNTH_TOP=pmd_top_cpe CORNERS=BC`
    exists for that. The handset's worst hold slack at the fast corner is -2.0 ps, before
-   any clock tree or hold repair. Neither top has been placed (known issues 2 and 16).
+   any clock tree or hold repair. Neither top has been placed (known issues 2 and 15).
 2. Layout: `pmd_select`, the register file with the job queue, one RAM wrapper on four
    macros, `pmd_re_issue` with the eight macros of its RE buffer, the K-best clock gate,
    one QRD tree level, the QRD row store and the R inversion's scale have been laid out
@@ -472,23 +474,26 @@ The test suite passes with these items open. Each has its reason.
    M31 is waived, because its extra pipeline beat after reset is dropped by idle sorters
    and a proof over a whole K-best level does not finish in CI time. A waived or proved
    mutant runs the handset tests only.
-8. The accuracy study compares hard decisions only. LLR magnitudes are checked by
-   `test_llr_scale` for the 4x4 model at one SNR per configuration on uncorrelated
-   channels only.
+8. Two of the 72 points of the LLR scale check (verification document, LLR scale) miss its
+   criterion: 64-QAM LMMSE on 2-degree channels 6 dB above the operating point, at 56.5 dB
+   in the 4x4 model (median ratio 0.904) and at 59.0 dB in the 8x8 model (0.910), against
+   0.933 at least. Ingest rounds sigma_e to an integer, which is 3 to 15 at these SNRs, so
+   every LLR of a group is scaled by the square of the exact sigma_e over the rounded one,
+   0.893 in most 4x4 groups at 56.5 dB. Single groups show the same at the operating
+   points of these configurations, which the median does not judge. `make accuracy` runs
+   the whole grid, and `make test` runs 12 of its 36 configurations and both failing
+   points (`test_llr_scale`, XFAIL).
 9. The K-best sorter engine of an RE is implied by the RE issue's intervals and not
    carried in the tag. Only the engine-busy assertion in the sorter checker
    (`pmd_kbest_sorter_checker`) would see a mismatch.
-10. With random initial state the bound checkers can fire at time zero, before reset. The
-    top-level testbenches and the packer, ingest and register file benches hold reset from
-    time zero. The other unit benches do not.
-11. An aborted group still passes through the QRD and R inversion before its context is
+10. An aborted group still passes through the QRD and R inversion before its context is
     released, about 540 cycles in the handset (QRD latency 462 cycles and R inversion
     75 to 78).
-12. The CPE DMA does not read ahead across jobs, so a job runs below one RE every 8 cycles
+11. The CPE DMA does not read ahead across jobs, so a job runs below one RE every 8 cycles
     unless it has enough groups to hide one read latency and the write of its last status
     block (interface specification, Abort in the CPE). Back-to-back one-group jobs of 8
     layers, 64-QAM and 2 RBs are the case the design review worked through.
-13. A header that the DMA offers and ingest has not taken at an abort, the state that the
+12. A header that the DMA offers and ingest has not taken at an abort, the state that the
     ingest flush exists for, is reached by `test_ingest` abort_flush at unit level only.
     The interface specification does not rule it out at the CPE top, because it does not
     say where ingest may hold a stream, but no CPE top run has reached it. In every stall
@@ -500,20 +505,21 @@ The test suite passes with these items open. Each has its reason.
     last of a packet, and the beat offered behind them is never a header. The
     `abort_flush_*` cases abort while read data is held, and the `abort_held_*` cases
     abort while the block itself holds ingest.
-14. The CPE port monitor requires the write responses of every LLR line of a group before
+13. The CPE port monitor requires the write responses of every LLR line of a group before
     its status block, and it fails an LLR line issued after its group's status block. It
     takes the lines from the model, so it judges only groups that the model predicts, and
     for a group of an aborted job, which may close early, it requires only the lines issued
     by then. The order on the ports is also checked by
     `test_top_cpe[completion_after_last_response]`.
-15. The AXI rules are proved on the DMA's read and write engines only. The descriptor
-    ring reader and the read arbiter, which sets the read ID, are checked by
-    `pmd_axi_checker` in simulation. The packer's RE order is proved on its drain alone,
-    with the packer's group table and the RE issue modeled in the harness, so the
-    converters' write order into the reorder buffer and the tags that the detectors deliver
-    are checked in simulation only. The context proofs and the packer's formal harnesses are
-    of the handset build.
-16. The nets that the Timing section of the microarchitecture document marks as fixed are
+14. The AXI rules are proved unit by unit on the DMA's read engine, descriptor ring
+    reader, read arbiter and write engine, each under the assumptions that the other
+    units' proofs assert. No proof takes the read side or the whole AXI port at once, so
+    `pmd_axi_checker` checks the assembled port in simulation only. The packer's RE order
+    is proved on its drain alone, with the packer's group table and the RE issue modeled
+    in the harness, so the converters' write order into the reorder buffer and the tags
+    that the detectors deliver are checked in simulation only. The context proofs and the
+    packer's formal harnesses are of the handset build.
+15. The nets that the Timing section of the microarchitecture document marks as fixed are
     now driven from flops: the R inversion's and the selector's input readies, a store
     enable per unit for the parameter broadcast, the K-best clock-gate enable and the
     packer's reorder-buffer read enables. The handset synthesized on this RTL with +480.4
@@ -524,7 +530,7 @@ The test suite passes with these items open. Each has its reason.
     has not been synthesized on this RTL (known issue 1), and no full top has been
     placed. The RE issue still decides each issue in the cycle in which it reads the RE
     buffer's macros, which the unit alone routes with +54.5 ps of setup slack.
-17. At the first reset edge the control flops still hold their power-up values, and a
+16. At the first reset edge the control flops still hold their power-up values, and a
     `pmd_ram_1r1w` whose read and write enables are decoded from them can read the word
     it writes in that cycle. The read data is never used, but the macros leave that read
     undefined. The QRD row stores gate their read enable with `rst_n`. The row stores of
@@ -532,7 +538,7 @@ The test suite passes with these items open. Each has its reason.
     matrix-vector engine, the packer's reorder buffer, the QRD steps' column buffers and
     the RE issue's buffers do not. The top and unit runs at their fixed seeds show no
     such read in them. Other seeds were not run.
-18. The synthesized handset netlist passes `make gate-x`: started from X, every control
+17. The synthesized handset netlist passes `make gate-x`: started from X, every control
     output is known from the first cycle after one reset edge, through 200 idle cycles, an
     APB read and an APB write. The run uses the primitive netlist, whose cells are checked
     one by one against the flow's models, and the whole traces of both cell sets have been
@@ -547,7 +553,7 @@ The test suite passes with these items open. Each has its reason.
     earlier netlist, and a build from scratch has not been timed. Neither run has a
     routed netlist or delays.
     The CPE top has not been synthesized for these runs (known issue 1).
-19. The K-best clock gate opens for a K-best group at the R inversion's input, 75 to 78
+18. The K-best clock gate opens for a K-best group at the R inversion's input, 75 to 78
     cycles in the handset and 273 to 280 in the CPE before the group's parameter
     broadcast, so the gated domain is clocked with nothing to do for that time (design
     review finding AR7). Its power has not been estimated.
