@@ -398,6 +398,9 @@ Case                                Purpose
                                     the first K=16 RE enters the tree right behind the last K=8 RE
 ``selector_full``                   A 48-group job of 8-layer 2-RB groups read at full rate, in
                                     which the selector holds two groups for the R inversion
+``qrd_slots_full``                  11 jobs of 2-RB groups read at full rate, each aborted once
+                                    the next is read, until the QRD holds 16 groups, then a
+                                    job that runs whole (see Cover points)
 ``kbest_abort_k_change``            Running K=16 job and the K=8 job behind it aborted while no
                                     write response returns, then a job with K=4 (DR2, DR9)
 ``abort_queued``                    Queued job aborted while reads are held, nothing read for it
@@ -1152,17 +1155,82 @@ Point                                    Build              Case                
 ``pmd_select_checker.c_full``            ``pmd_top_cpe_tb`` ``selector_full``            135 s
 ======================================== ================== ============================ ========
 
+``qrd_slots_full`` was added after that run to reach ``pmd_qrd_checker.c_full`` in
+``pmd_top_cpe_tb``, which made the point required there and raised the required points to
+153. It has been run alone with ``PMD_COVERAGE=1`` (36 s of simulation after a 6-minute
+build, the point hit in 956 cycles), but no full ``make coverage`` has been run since.
+
 The run times are those of the coverage builds on the shared machine. every_slot_held also
 passed with the CPE parameters (32 s), in a build without coverage. ``y_overflow_groups``
 was measured under the name ``y_overflow``, which also selects ``fault_capture_y_overflow``,
 so it was renamed, and it passed alone under its new name in 8 s on a less loaded machine. In ``selector_full`` the QRD held at most 11 groups and the selector
 two. A 24-group version of the same job did not fill the selector.
 
-The QRD holding a group in every one of its 16 slots is reached only in its unit bench,
-where every_slot_held holds ``out.ready`` low while groups are offered back to back. The
-unit takes exactly 16 groups, the checker counts 16 inside, and every result is bit-exact
-with the model once the output is released. The list gives the reasons why neither top
-can reach it.
+The QRD holding a group in every one of its 16 slots (``pmd_qrd_checker.c_full``) is
+reached in its unit bench by every_slot_held, which holds ``out.ready`` low while groups
+are offered back to back, and at the CPE top by ``qrd_slots_full``. In the unit bench the
+QRD takes exactly 16 groups, the checker counts 16 inside, and every result is bit-exact
+with the model once the output is released.
+
+At a top only the selector holds the QRD's output, and only the R inversion holds the
+selector. Nothing holds the R inversion, because no unit behind it answers the parameter
+broadcast with a ready. The QRD takes a group at most once per interval, which
+``a_interval`` asserts in every run, so the oldest of 16 groups inside was taken at least 15
+intervals before the newest. It has then been finished, and waiting for the selector, for
+at least 15 intervals less the QRD latency. The figures below are from Latencies and
+intervals in the microarchitecture document.
+
+======================================= ============ ============
+Figure                                  Handset      CPE
+======================================= ============ ============
+QRD interval (cycles)                   40           144
+QRD latency (cycles)                    462          1,543
+R inversion interval (cycles)           32           155
+Wait of the oldest of 16 groups inside  138          617
+======================================= ============ ============
+
+In the handset the groups leave the QRD at least 40 cycles apart. Each register of the
+selector passes a group on within two cycles when the next stage is empty (Latencies and
+intervals), and the R inversion takes a group every 32 cycles, so every stage between the
+QRD and the R inversion is empty again before the next group leaves the QRD. A finished
+group therefore waits only for its handover, a few cycles. Thirteen groups inside would
+already need a wait of 12 x 40 - 462 = 18 cycles, so the handset QRD holds at most 12
+groups, and the point is listed as unreachable there. This is a bound from the figures
+above, not a search. The QRD's spacing is asserted in every run, the latencies and the R
+inversion's interval are those that their unit tests measure. The selector points
+``c_backpressure`` and ``c_full`` are listed as unreachable in the handset, and the last
+full ``make coverage``, whose check fails on such a hit, found neither in a handset run.
+
+In the CPE the R inversion is the slower unit, by 155 - 144 = 11 cycles a group, so the
+QRD falls behind whenever it is fed at its own interval. The wait of 617 cycles takes
+about 617 / 11 = 56 groups to build up once the selector and the R inversion are full, and
+more to fill them. Every group keeps its REs in the RE buffer (512 REs, 24 for a 2-RB
+group) until the RE issue has read or skipped them. The RE issue reads one RE every 8
+cycles, 192 cycles for a 2-RB group, which is slower than the R inversion, so in a job that
+runs whole the groups that the R inversion has finished fill the RE buffer, and ingest
+stops feeding the QRD when it holds about 11 groups (at most 11 in ``selector_full``). The
+RE issue skips the REs of an aborted job's groups at their broadcast, so
+``qrd_slots_full`` aborts every job as soon as the DMA reads the next one. Then only the
+groups between ingest and the R inversion's broadcast hold the RE buffer, and 16 groups in
+the QRD, two in the selector and three in the R inversion fill 504 of its 512 REs. The case
+reads 11 jobs of 10 or 12 groups (2 layers, QPSK, 2 RBs) at full rate and aborts each of
+them. The QRD holds 16 groups from cycle 17,056, after 118 groups, and in that cycle the
+selector holds two groups, the R inversion three, and the RE buffer is full. A last job of
+two groups runs whole, and every line in memory, the completion records and the registers
+match the model. The case fails if the QRD never holds 16 groups.
+
+The MVE reading a group's parameters in the cycle after their broadcast
+(``pmd_mve_checker.c_staged_read``) is reached in its unit bench only, which drives an RE in
+that cycle. At a top the RE comes from the RE issue. The R inversion loads the store bits
+of the RE issue and the MVE in the same cycle (RE path rules in the microarchitecture
+document), and the RE issue marks the context ready at the end of that cycle at the
+earliest. The RE issue decides an issue from its context copies and reads the RE buffer in
+the same cycle, so the earliest issue of the group is in the cycle after the broadcast,
+and its RE data leaves the RE buffer's registered read one cycle later. The RE therefore
+reaches the MVE two cycles after the broadcast at the earliest, and the point is listed as
+unreachable in both tops. This rests on the RE path rules and the Storage section of the
+microarchitecture document, not on a proof. No top run of the last full ``make coverage``
+hit the point, and its check fails a run that does.
 
 .. csv-table:: Cover points by build
    :file: ../dv/cover_points.csv
@@ -1212,8 +1280,8 @@ so a case that asks for a signal inside the DUT fails. Such signals are read by 
 handset's ``re_buffer_full`` and by the handset cases that take the events of the
 requests-that-meet checker through the port record (most abort and meet cases and
 ``fault_capture_y_overflow``), and by the CPE ``abort_flush`` and ``abort_held`` cases,
-``selector_full``, ``write_bursts_full``, ``fault_merge_both_sides`` and
-``ring_duplicate_popped``. At RTL both ``lmmse_then_kbest16`` cases pass with the switch
+``selector_full``, ``qrd_slots_full``, ``write_bursts_full``, ``fault_merge_both_sides``
+and ``ring_duplicate_popped``. At RTL both ``lmmse_then_kbest16`` cases pass with the switch
 and without it. Of the DMA read cases, ``ring_fetch``, ``fault_merge``, ``sustained_rate``
 and ``abort_mid_job`` read signals inside the read side (and ``fault_merge`` drives a
 write fault input that the whole DMA does not have), so they are not run on the netlist,

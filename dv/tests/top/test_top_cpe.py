@@ -48,6 +48,10 @@ RECORD_WAIT = 4000
 OVERFLOW_GROUPS = 6
 FAST_THEN_SLOW_GROUPS = 16
 SELECTOR_FULL_GROUPS = 48
+QRD_FULL_JOBS = 12
+QRD_FULL_FIRST_GROUPS = 10
+QRD_FULL_GROUPS = 12
+QRD_SLOTS = 16
 FORCE_LMMSE = fixed.DET_LMMSE
 FORCE_KBEST = fixed.DET_KBEST
 AUTO = fixed.DET_AUTO
@@ -71,14 +75,18 @@ def descriptor(env, **fields):
 
 def job_reads(env, job, after=0):
     """Group read bursts issued at or after cycle after for the buffers of job."""
+    return [(cycle, address) for cycle, address in job_reads_in(env.monitor.reads, job) if cycle >= after]
+
+
+def job_reads_in(reads, job):
     regions = [
         (job.channel_addr, job.group_count * cpe.channel_bytes(job.layers)),
         (job.re_addr, job.group_count * cpe.re_bytes(job.res)),
     ]
     return [
         (cycle, address)
-        for cycle, identifier, address, _ in env.monitor.reads
-        if cycle >= after and identifier == 0 and any(start <= address < start + size for start, size in regions)
+        for cycle, identifier, address, _ in reads
+        if identifier == 0 and any(start <= address < start + size for start, size in regions)
     ]
 
 
@@ -432,6 +440,92 @@ async def selector_full(dut):
         )  # fmt: skip
 
     await env.run(body(), 40 * SELECTOR_FULL_GROUPS * 48)
+
+
+async def pop_settled(env, abort_cycles):
+    """Pop the records the block holds, and settle each aborted job at its own abort first."""
+    level = await env.read(pk.COMPLETION_LEVEL) & 7
+    for _ in range(level):
+        job = next(job for job in env.model.jobs if job.record is not None and not job.popped)
+        if getattr(job, "unsettled", False):
+            env.abort_cycle = abort_cycles[job.job_id]
+            env.log.info(ABORT_SUMMARY, job.job_id, *env.settle_abort(job.job_id))
+        record = await env.read(pk.COMPLETION)
+        env.model.pop()
+        assert record == job.record, (
+            f"completion {pk.parse_completion(record)}, expected {pk.parse_completion(job.record)}"
+        )
+    return level
+
+
+@cocotb.test()
+async def qrd_slots_full(dut):
+    # A job that keeps its REs fills the RE buffer before the QRD falls behind the R
+    # inversion by five groups. Abort every job once the next one is being read, so that
+    # the RE issue skips its groups at their broadcast and only the groups of the group
+    # path hold the RE buffer. The last job runs whole.
+    env = await start(dut)
+    core = inside(dut, "u_top.u_core")
+    most = {"qrd": 0, "cycle": 0}
+    abort_cycles = {}
+
+    async def watch():
+        while True:
+            await FallingEdge(dut.clk)
+            held = int(core.u_qrd.u_qrd_checker.in_flight.value)
+            if held > most["qrd"]:
+                most.update(
+                    qrd=held,
+                    cycle=cycle_now(),
+                    select=int(core.u_select.u_select_checker.held.value),
+                    rinv=int(core.u_rinv.u_rinv_checker.held.value),
+                    res=int(core.u_ingest.u_ingest_checker.occupancy.value),
+                )
+
+    def next_job(groups):
+        return descriptor(env, layers=2, modulation=0, group_rbs=cpe.MIN_RBS, group_count=groups)
+
+    async def wait_reads(job, limit):
+        # Poll the port monitor's reads, which grow with every burst
+        seen = len(env.monitor.reads)
+        for _ in range(0, limit, 8):
+            reads = env.monitor.reads
+            fresh = reads[seen:]
+            seen = len(reads)
+            if job_reads_in(fresh, job):
+                return
+            await env.cycles(8)
+        raise AssertionError(f"no read of job {job.job_id} within {limit} cycles")
+
+    async def body():
+        watcher = cocotb.start_soon(watch())
+        jobs = [next_job(QRD_FULL_FIRST_GROUPS), next_job(QRD_FULL_GROUPS)]
+        for job in jobs:
+            await env.start_job(job)
+        for index in range(QRD_FULL_JOBS - 1):
+            await wait_reads(jobs[index + 1], 8000)
+            await env.abort(jobs[index].job_id, started=True)
+            abort_cycles[jobs[index].job_id] = env.abort_cycle
+            if index + 2 < QRD_FULL_JOBS:
+                while env.model.slots_in_use() >= pk.SLOTS:
+                    if not await pop_settled(env, abort_cycles):
+                        await env.cycles(16)
+                jobs.append(next_job(QRD_FULL_GROUPS if index + 3 < QRD_FULL_JOBS else 2))
+                await env.start_job(jobs[-1])
+        while any(getattr(job, "unsettled", False) for job in env.model.jobs):
+            if not await pop_settled(env, abort_cycles):
+                await env.cycles(16)
+        await env.drain()
+        watcher.cancel()
+        await env.check_registers()
+        dut._log.info(
+            "%d jobs, all but the last aborted, last job bit-exact, at most %d groups in the QRD from cycle %d, "
+            "with %d in the selector, %d in the R inversion and %d REs in the RE buffer",
+            len(jobs), most["qrd"], most["cycle"], most["select"], most["rinv"], most["res"],
+        )  # fmt: skip
+        assert most["qrd"] == QRD_SLOTS, f"the QRD held at most {most['qrd']} groups, not {QRD_SLOTS}"
+
+    await env.run(body(), 60000)
 
 
 # Abort
@@ -1854,6 +1948,7 @@ CASES = {
     "identical_peds": None,
     "kbest_fast_then_slow": None,
     "selector_full": None,
+    "qrd_slots_full": None,
     "kbest_abort_k_change": None,
     "abort_queued": None,
     "abort_running_reads_outstanding": None,
