@@ -460,15 +460,22 @@ The test suite passes with these items open. Each has its reason.
    gives each point and build a reason wherever the point is not required there. Eleven
    points are open, printed on every run without failing it: the RAM checker's read of a
    word in the cycle after it was written, in every build but the RAM benches. The MVE
-   reading a group's parameters in the cycle after their broadcast was reached in no top
-   run and is listed as unreachable there, which rests on those runs and not on a proof.
-   The QRD holding a group in all 16 of its slots is reached only by `test_qrd`
-   every_slot_held. It has not been reached from the ports. In the handset the R
-   inversion takes groups faster than the QRD delivers them, and in the CPE ingest feeds
-   the QRD faster than the group period only until the RE buffer fills, too short a time
-   for the QRD to fill its 16 slots (at most 11 in `selector_full`). A hit is counted per checker and build, so a checker
-   instance that never reaches a point is hidden by another instance of the same build
-   that does.
+   reading a group's parameters in the cycle after their broadcast is listed as
+   unreachable in both tops. The RE issue marks a context ready at the end of the
+   broadcast cycle at the earliest, and it reads an RE from the RE buffer in the cycle in
+   which it issues it, so an RE reaches the MVE two cycles after the broadcast at the
+   earliest (verification document, Cover points). This is derived from the
+   microarchitecture document and is not proved. The QRD holding a group in all 16 of its
+   slots is required in the CPE, where `test_top_cpe[qrd_slots_full]` reaches it. That
+   case aborts every job once the DMA reads the next, so the RE issue skips its groups and
+   only the group path holds the RE buffer, which is full when the QRD takes its 16th
+   group. It reaches 16 with no margin, so a later timing change in the RTL can make it
+   fail. In the handset the point is listed as unreachable. The QRD takes a group at most
+   every 40 cycles and keeps it 462 cycles, and its output waits only for a handover
+   because the R inversion takes a group every 32 cycles, so at most 12 groups are inside.
+   This is a bound from those figures, not a search. A hit is counted per checker and
+   build, so a checker instance that never reaches a point is hidden by another instance
+   of the same build that does.
 7. Six mutants are proved equivalent by eqy at reduced array sizes (NR 2 and NT_MAX 2 or
    4), not at the shipped sizes. Each proof file gives its sizes and why they are enough.
    M31 is waived, because its extra pipeline beat after reset is dropped by idle sorters
