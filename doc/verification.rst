@@ -164,6 +164,85 @@ runs ``register_map``, which moves no detection data, so a failure in it comes f
 power-up state at the first reset edge. A ``pmd_ram_sp`` has one port, so its reads never
 meet its writes, and the checker does not judge the read data of its write cycles.
 
+The checker stops a simulation at its first error, so a run names one instance at most,
+and a run that passes shows only that no instance met the case. To count the port use of
+every ``pmd_ram_1r1w`` in reset, set ``PMD_RAM_RESET_MONITOR=1``. The tests then build
+models of their own, under the build name with ``_reset_monitor`` added, which bind
+``pmd_ram_reset_monitor`` to every ``pmd_ram_1r1w``. The checkers print every error and
+run on (``+verilator+error+limit``), and a run with a checker error still fails. The
+monitor judges every clock edge after time zero at which the bench holds its logic in
+reset, that is with the bench's ``rst_n`` pin low or its power-up flop still clear. The
+bind reaches both through ``$root`` and the bench's module name, which ``pmd_sim.py``
+defines as ``PMD_BENCH``, so the monitor builds in the top-level and unit benches but not
+in the RAM bench. Each instance prints a line for every reset edge at which both of its
+enables are asserted, with the two words and the time. At the end of the run it prints its
+numbers of reset edges, of those with a write, with a read, with both, and with a read of
+the word written (collisions). The seed is the default one of the build unless
+``PMD_SEED`` is set, and CI does not set the variable. To run one case of a unit bench, set
+``COCOTB_TEST_FILTER``, which cocotb's runner takes from the environment in place of the
+case list of the test.
+
+For example, the handset top over 100 seeds:
+
+.. code-block:: bash
+
+   for seed in $(seq 1 100); do
+     PMD_SEED=$seed PMD_RAM_RESET_MONITOR=1 python3 -m pytest -s \
+       "dv/tests/top/test_top_hs.py::test_top_hs[lmmse_then_kbest16]" > build/reset_$seed.log
+   done
+   grep -h "pmd_ram_reset_monitor" build/reset_*.log
+
+The runs below used the monitor, one case per bench: ``lmmse_then_kbest16`` at the top
+level, and ``ring_fetch``, ``llr_layout``, ``zero_energy_layers``,
+``every_modulation_and_layer_count`` (both LLR benches), ``mve_read_after_broadcast``,
+``random_groups_with_backpressure``, ``random_jobs`` and ``singular_sigma_zero`` in the
+order of the table. Port use counts the runs in which any instance wrote or read in
+reset. Both counts the edges with both enables of one instance asserted, and collisions
+those on one word.
+
+=============================================== ====== ========= ========= ========= ==========
+Bench and builds                                Seeds  RAMs      Port use  Both      Collisions
+=============================================== ====== ========= ========= ========= ==========
+``test_top_hs``                                 1-143  26        142       117       0
+``test_top_cpe``                                1-60   83        60        35        2
+``test_dma_read``                               1-20   2         7         0         0
+``test_dma_write``                              1-20   1         3         0         0
+``test_kbest``, hs / cpe                        1-20   5 / 9     9 / 7     0         0
+``test_list_llr``, hs / cpe                     1-20   1 / 1     0         0         0
+``test_lmmse_llr``, hs / cpe                    1-20   1 / 1     0         0         0
+``test_mve``, hs / cpe                          1-20   1 / 1     14 / 14   2 / 2     0
+``test_pack``, hs / hs without the DMA / cpe    1-20   1 each    16 each   6 each    0
+``test_ingest``, hs / hs without the DMA / cpe  1-20   2 / 2 / 4 0         0         0
+``test_qrd``, hs / cpe                          1-20   16 / 64   15 / 15   2 / 1     0
+=============================================== ====== ========= ========= ========= ==========
+
+Every edge with both enables was the first clock edge after time zero (5 ns), where the
+control flops still hold their power-up values, and no later reset edge had one. The two
+collisions were both in the CPE top: the K-best row store of level 15 on word 2 at
+``PMD_SEED=22``, and the packer's reorder buffer on word 11 at ``PMD_SEED=30``. The RAM
+checker reported both, and both runs failed. The edges with both enables were in the
+K-best row stores, the LLR parameter stores, the matrix-vector engine, the reorder buffer
+and the column buffers of the QRD steps, never in the QRD row stores, the DMA stream, the
+write buffer or the RE issue's buffers. The LLR and RE issue benches drive the enables of
+their stores from bench inputs that are idle in reset, so those benches cannot show the
+case, but the top-level runs can.
+
+Some of these runs failed for other reasons. The QRD bench fails at seeds 9, 11, 12, 19 and
+20 of both builds at time zero, before any rising edge, because its reset loop checks
+``out_valid`` at a falling edge, and a clock that starts at 1 has its first falling edge
+at time zero. ``test_dma_read[ring_fetch]`` fails at seeds 9 and 15 on an unexpected
+fault, with and without the monitor, and ``test_ingest[cpe-random_jobs]`` timed out at
+seed 2 with the monitor. These two have not been looked into.
+
+Neither the checker nor the monitor judges an edge at time zero. A unit bench evaluates the
+design once at time zero, before it starts its clock, and Verilator can take a random clock
+of 1 as a rising edge there. That edge is then the first reset edge, and a bound module
+cannot show whether a RAM took it, because the design and a bound module can disagree on
+whether that edge happened. A unit bench whose clock starts at 1 has its first falling edge at
+time zero, so the monitor counts one reset edge fewer. In the matrix-vector engine bench 6
+of those 11 runs used a port in reset, against 8 of the other 9, which fits a first reset
+edge at time zero in some of them.
+
 ======================= ====================================================================
 Test                    Stimulus and checks
 ======================= ====================================================================

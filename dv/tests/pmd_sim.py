@@ -43,6 +43,13 @@ SPLIT_STATEMENTS = 2000
 # Build the models and run no simulation, for the build pass of make test
 BUILD_ONLY = os.environ.get("PMD_BUILD_ONLY") == "1"
 
+# Count the use of every pmd_ram_1r1w in reset, for runs across seeds. The
+# monitor is built into a model of its own, and the checkers print every error
+# and run on, so that each instance is counted to the end of the run.
+RAM_RESET_MONITOR = os.environ.get("PMD_RAM_RESET_MONITOR") == "1"
+RAM_RESET_SOURCES = ["dv/sva/pmd_ram_reset_monitor.sv", "dv/sva/pmd_ram_reset_bind.sv"]
+RAM_RESET_ERROR_LIMIT = 1000000
+
 # Gate-level builds: the ASAP7 cell models, which ship with the flow, and the
 # testbench's own signals made public in place of every net of the netlist
 GATE_CELL_MODELS = "$FLOW_HOME/platforms/asap7/verilog/stdcell"
@@ -250,9 +257,18 @@ def run(
     """
     parameters = dict(parameters or {})
     build_name = build_name or toplevel
+
+    # Take the seed before the monitor renames the build, so that both models use it
+    seed = default_seed(build_name) if seed is None else seed
+
+    # Add the RAM reset monitor
+    monitor = RAM_RESET_MONITOR and not gate
+    if monitor:
+        sources = [*sources, *RAM_RESET_SOURCES]
+        defines = {**(defines or {}), "PMD_BENCH": toplevel}
+        build_name = f"{build_name}_reset_monitor"
     build_dir = SIM_ROOT / build_name
     coverage = os.environ.get("PMD_COVERAGE") == "1"
-    seed = default_seed(build_name) if seed is None else seed
 
     source_files, include_dirs, list_defines = _expand_sources(sources)
     list_defines.update(defines or {})
@@ -285,6 +301,8 @@ def run(
         "+verilator+rand+reset+2",
         f"+verilator+seed+{seed}",
     ]
+    if monitor:
+        run_plusargs.append(f"+verilator+error+limit+{RAM_RESET_ERROR_LIMIT}")
     run_name = _run_name(testcase)
     if coverage:
         run_plusargs.append(f"+verilator+coverage+file+{build_dir / f'coverage_{run_name}.dat'}")
