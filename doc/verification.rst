@@ -220,7 +220,9 @@ Every edge with both enables was the first clock edge after time zero (5 ns), wh
 control flops still hold their power-up values, and no later reset edge had one. The two
 collisions were both in the CPE top: the K-best row store of level 15 on word 2 at
 ``PMD_SEED=22``, and the packer's reorder buffer on word 11 at ``PMD_SEED=30``. The RAM
-checker reported both, and both runs failed. The edges with both enables were in the
+checker reported both, and both runs failed. Without the monitor,
+``test_top_cpe[lmmse_then_kbest16]`` fails the same way at both seeds, at 5 ns on the same
+instance and word, and passes at its default seed. The edges with both enables were in the
 K-best row stores, the LLR parameter stores, the matrix-vector engine, the reorder buffer
 and the column buffers of the QRD steps, never in the QRD row stores, the DMA stream, the
 write buffer or the RE issue's buffers. The LLR and RE issue benches drive the enables of
