@@ -366,13 +366,17 @@ def main():
     wanted = {name for loads, name, root, net, driver in shown if "no RTL name" in net}
     drivers = find_drivers(arguments.netlist, modules, outputs, wanted) if wanted else {}
 
+    # Name a net of the top an input port only when it is one
+    top = modules[arguments.top]
+    top_inputs = {top.find(bit) for port, kind in top.ports.items() if kind == "input" for bit in top.name_bits(port)}
+
     print("| Net | Instance | Driver | Loads |")
     print("| --- | --- | --- | ---: |")
     for loads, name, root, net, driver in shown:
         module = modules[name]
         if name in drivers:
             net = expression(module, drivers[name], root, 4)
-        source = "input port" if driver is None and name == arguments.top else (driver or "child output")
+        source = driver or ("input port" if root in top_inputs else "child output")
         print(f"| `{net}` | `{module.path}` | {source.split('_')[0]} | {loads:,} |")
 
 
