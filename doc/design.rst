@@ -463,12 +463,19 @@ where it differs.
      - Kept
    * - ``output_read`` of ``pmd_qrd``
      - QRD
-     - 28 (104) row-store macros
-     - From the empty flag of the output register only
-     - Kept. It was taken off ``out.ready`` earlier (see Latencies and intervals).
+     - 28 (104) row-store macros and the output register's load enable
+     - From the empty flag of the output register, ANDed with the ``rst_n`` port
+     - Kept. It was taken off ``out.ready`` earlier (see Latencies and intervals). The
+       ``rst_n`` term must hold the read off at the first reset edge, when no flop has a
+       known value yet, so it cannot come from a flop. Before placement the net is one
+       unbuffered BUFx3, and it carries the CPE's worst path over all paths at the slow
+       corner, -40.8 ps from the ``rst_n`` port with 1,163.6 ps in that buffer. Every
+       synchronous reset reaches its flops from the same port, and the reset net is
+       buffered as a tree in placement. The QRD must be timed again when it is laid out.
    * - ``fetch_column`` of ``pmd_qrd_step``, the next step's ``serve_column``
      - QRD
      - 3,897 loads on each of three bits and 2,001 on three more, in the handset netlist
+       (7,793 on each of seven bits in the CPE)
      - Small logic on the step's sequence count and pivot, both flops
      - Kept. It selects the column that the next step reads from its column buffer
        and the normalizer's channel copy, so its loads are mux selects, two gates from
@@ -483,11 +490,25 @@ where it differs.
        when a K-best level is laid out.
    * - Input register enable of ``pmd_rinv`` (``in.valid && in.ready``)
      - R inversion
-     - 1,637 loads in the handset netlist
+     - 1,637 loads in the handset netlist (5,485 in the CPE)
      - The AND of the selector's output valid and ``!prep_full``, both flops
      - Kept. One gate from flops.
+   * - ``inverse_take`` of ``pmd_rinv``
+     - R inversion
+     - 5,372 loads in the CPE netlist: the parameter registers that the filter stage
+       loads (``param.kb_r_re``, ``param.kb_r_im`` and the rest) and the start of the
+       filter and scale
+     - The AND of ``inverse_full``, the back-substitution's done flop and the filter
+       state, all flops
+     - Kept. One gate from flops.
+   * - ``out.valid`` of ``pmd_qrd`` (``qrd_out.valid``)
+     - QRD, selector
+     - 4,704 loads in the CPE netlist: the selector's metric registers, which take the
+       group's R and Q
+     - The QRD's output valid flop, ANDed with ``!metric_valid`` at the selector
+     - Kept. One gate from flops.
 
-The last three rows come from ``make fanout``, which adds up the loads of every net of a
+The rows with netlist loads come from ``make fanout``, which adds up the loads of every net of a
 synthesized netlist through buffers and across the kept hierarchy, and names each net by
 its RTL signal. Its ten highest-fanout nets of each top are listed in the README with the
 full-top results. The clocks are left out, because clock-tree synthesis buffers them.
