@@ -9,7 +9,7 @@ import numpy as np
 import pytest
 from cocotb.clock import Clock
 from cocotb.handle import Deposit
-from cocotb.triggers import FallingEdge, Timer
+from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
 import pmd_sim
 from pmd_reset import check_reset_held
@@ -172,6 +172,10 @@ class Bench:
             "in_det_mode", "in_bank", "in_sigma_zero", "in_sigma_e", "in_h_re", "in_h_im",
         ):  # fmt: skip
             getattr(dut, port).value = 0
+
+        # Check the outputs only after a rising edge in reset, because a clock that starts
+        # at 1 falls at time zero, before any edge has reset the flops
+        await RisingEdge(dut.clk)
         for _ in range(cycles):
             await FallingEdge(dut.clk)
             self.cycle += 1
