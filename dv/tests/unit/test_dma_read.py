@@ -358,6 +358,10 @@ class Bench:
                      "job_abort_slot", "ch_tready", "re_tready", "write_fault_valid", "ring_head_clear",
                      "write_fault_code", "write_fault_job_id", "write_fault_group_index"):
             getattr(dut, name).value = 0
+
+        # Sample the outputs only after a rising edge in reset, because a clock that starts
+        # at 1 falls at time zero, before any edge has reset the flops
+        await RisingEdge(dut.clk)
         for _ in range(4):
             await self.step()
             self.check_reset_outputs()
@@ -904,18 +908,23 @@ async def _abort_case(bench, job, after, trigger, what):
         await bench.step()
     bench.check_protocol()
 
-    # No read of the aborted job after the abort. The slave counts a request in the cycle
-    # after the address handshake, so a burst issued before the abort shows by abort_cycle + 1.
+    # No read of the aborted job after the abort. The bench's cycle n ends at rising edge
+    # n + 1, and the slave counts a request at the edge after its address handshake. The
+    # abort is taken at edge abort_cycle + 1, and an address already offered then must stay
+    # until its handshake, so such a burst shows by abort_cycle + 2.
     requests = bench.slave.requests[requests_before:]
     old_ranges = job.ranges()
 
     def old(request):
         return any(lo <= request["addr"] < hi for lo, hi in old_ranges)
 
-    late = [r for r in requests if r["id"] == ID_DATA and r["cycle"] > abort_cycle + 1 and old(r)]
+    late = [r for r in requests if r["id"] == ID_DATA and r["cycle"] > abort_cycle + 2 and old(r)]
     assert not late, f"{what}: reads of the aborted job after the abort: {late[:3]}"
+
+    # The last beat of the aborted job is taken at edge last_old_beat + 1, and the next job's
+    # first address handshake must come after it
     new_reads = [r["cycle"] for r in requests if r["id"] == ID_DATA and not old(r)]
-    assert new_reads and min(new_reads) > last_old_beat, \
+    assert new_reads and min(new_reads) - 1 > last_old_beat + 1, \
         f"{what}: next job read before the drain ended"
 
     # Packets of the aborted job: only those begun by the abort, each whole, with the data
