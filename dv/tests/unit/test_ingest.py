@@ -300,7 +300,8 @@ def pending_ids(jobs, index):
 
 
 def resync(traffic):
-    """Groups, faults and retired slots that the matching rules give for the traffic."""
+    """Groups, faults and retired slots that the matching rules give for the traffic, and the
+    streams that ran out of packets while a group was expected (empty when every job ends)."""
     heads = [0, 0]
     groups, faults, retired = [], [], []
     nr = traffic.nr
@@ -320,9 +321,14 @@ def resync(traffic):
                         break
                     faults.append((FAULT_PKT_STRAY, packet.job_id, packet.group))
                     heads[kind] += 1
-                if heads[kind] == len(packets):
-                    return groups, faults, retired
-                classes.append(classify(traffic.streams[kind][heads[kind]], kind, job, group, pending))
+                if heads[kind] < len(packets):
+                    classes.append(classify(packets[heads[kind]], kind, job, group, pending))
+
+            # Stop where a stream has run dry, because ingest then waits for its header. The
+            # other stream has dropped its stray packets and holds its head packet.
+            dry = {kind for kind in (CHANNEL, RE) if heads[kind] == len(traffic.streams[kind])}
+            if dry:
+                return groups, faults, retired, dry
             if AHEAD in classes:
                 groups.append(GroupResult(job, group, True))
                 faults.append((FAULT_PKT_HEADER, job.job_id, group))
@@ -344,7 +350,7 @@ def resync(traffic):
             heads[CHANNEL] += 1
             heads[RE] += 1
         retired.append(job.slot)
-    return groups, faults, retired
+    return groups, faults, retired, set()
 
 
 def arithmetic(result, build):
@@ -749,12 +755,13 @@ class Bench:
         report = self.cycle
         while quiet < 400:
             await self.step()
+            # Leave the held packets on a stream when the other one has run dry
             finished = (
                 len(self.info_seen) >= len(expected.groups)
                 and len(self.re_seen) >= expected.re_total
                 and not self.allocations
-                and not self.channel.beats
-                and not self.res.beats
+                and not (self.channel.beats and (CHANNEL in expected.dry or not expected.dry))
+                and not (self.res.beats and (RE in expected.dry or not expected.dry))
             )
             quiet = quiet + 1 if finished else 0
             if self.cycle - report >= 5000:
@@ -775,7 +782,7 @@ class Expected:
 
     def __init__(self, traffic):
         self.traffic = traffic
-        self.groups, faults, self.retired = resync(traffic)
+        self.groups, faults, self.retired, self.dry = resync(traffic)
         for result in self.groups:
             if not result.malformed:
                 arithmetic(result, traffic.build)
@@ -938,6 +945,12 @@ async def _run_traffic(dut, traffic, knobs, label, bench=None):
     bench.load(traffic)
     limit = bench.cycle + 2000 + 400 * len(expected.groups) + 40 * expected.re_total
     await bench.run(expected, limit, label)
+    if expected.dry:
+        streams = " and ".join("channel" if kind == CHANNEL else "RE" for kind in sorted(expected.dry))
+        dut._log.info(
+            "%s: the %s stream ran dry while a group was expected, and ingest waits with %d channel "
+            "and %d RE beats left", label, streams, len(bench.channel.beats), len(bench.res.beats),
+        )
     expected.check(bench, label)
     return bench, expected
 
