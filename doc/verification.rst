@@ -229,12 +229,30 @@ write buffer or the RE issue's buffers. The LLR and RE issue benches drive the e
 their stores from bench inputs that are idle in reset, so those benches cannot show the
 case, but the top-level runs can.
 
-Some of these runs failed for other reasons. The QRD bench fails at seeds 9, 11, 12, 19 and
-20 of both builds at time zero, before any rising edge, because its reset loop checks
-``out_valid`` at a falling edge, and a clock that starts at 1 has its first falling edge
-at time zero. ``test_dma_read[ring_fetch]`` fails at seeds 9 and 15 on an unexpected
-fault, with and without the monitor, and ``test_ingest[cpe-random_jobs]`` timed out at
-seed 2 with the monitor. These two have not been looked into.
+Some of these runs failed for other reasons, each of them a testbench fault. The QRD
+bench failed at seeds 9, 11, 12, 19 and 20 of both builds at time zero, because its reset
+loop checked ``out_valid`` at a falling edge, and a clock that starts at 1 has its first
+falling edge at time zero, before any rising edge has reset the flops.
+``test_dma_read[ring_fetch]`` failed at seeds 9 and 15 for the same reason, on a
+``fault_valid`` sampled at that edge, with and without the monitor, and its
+``abort_mid_job`` failed at seed 15 on a stream beat taken at that edge. Both benches now
+wait for a rising edge in reset before they sample an output, as the packer bench does, so
+the DMA read bench's cycle numbers and its read slave's are in the same relation at every
+seed. The abort cases of that bench compare the two, and at seeds 9 and 15 they then failed
+on a read of the aborted job whose address was already offered when the abort was taken,
+which an AXI master must not withdraw. They now allow that read and no later one, and they
+check that the next job's first address handshake comes after the edge that took the last
+beat of the aborted job.
+
+``test_ingest[cpe-random_jobs]`` timed out at seed 2, with and without the monitor. Its
+random traffic left the channel stream with no packet of the expected job or of a job
+queued behind it, so ingest dropped every later channel packet as STRAY and waited for a
+channel header, as the matching rules require, while the bench waited for every beat to be
+taken. The bench's model now stops at the group for which a stream runs dry. The bench then
+checks every output up to that group, and the packets that ingest holds stay on the other
+stream. The QRD bench now passes at those five seeds and at its default seed in both
+builds, every DMA read case at seeds 1 to 20 and at its default seed, and every ingest case
+at the default seeds and, in the CPE build, at seed 2.
 
 Neither the checker nor the monitor judges an edge at time zero. A unit bench evaluates the
 design once at time zero, before it starts its clock, and Verilator can take a random clock
@@ -257,7 +275,8 @@ Test                    Stimulus and checks
                         long packets, wrong type), sustained group rate, context, credit and
                         RE buffer limits, reset in mid-packet, abort in mid-packet with the
                         DMA flush and a next job that reuses the ID, and without the DMA an
-                        abort that ignores the flush; values against the model
+                        abort that ignores the flush; values against the model, which also
+                        gives the group at which ingest waits when a stream runs dry
 ``test_qrd``            Bit-exact R, Q1H and perm for every layer count and channel type,
                         singular channels, zero layer, rank threshold, initiation interval,
                         random handshakes, every group slot held with the output stalled,
