@@ -256,32 +256,34 @@ the gate drives a far larger tree.
 writes the cells, area and macros of each unit to `unit_area.txt` in its build folder. The
 full tops are mapped with the flow's ABC area script (`ABC_AREA=1`), because a handset run
 with the default speed script was still mapping after 1 hour 50 minutes (known issue 1).
-Slack is on data pins, before placement and with ideal clocks. The handset row is of the
-shipped RTL. The CPE row is of an earlier RTL, before the K-best row hand-on (which took
-the CPE from 213 to 188 macros in `make unit-bits`), the pipelined ready and enable nets
-of the Timing section in the microarchitecture document, and the cuts of the RE tag
-fields and of the DMA-only state, and the CPE has not been synthesized since (known
-issue 1).
+Slack is before placement and with ideal clocks, on data pins, and on paths that do not
+start at `rst_n`, because the reset net is one unbuffered net before placement. Both rows
+are of the shipped RTL. The CPE ran with the slow corner only (`CORNERS=WC`), and its fast
+corner was timed on the same netlist by `make synth-timing SYNTH_TOP=pmd_top_cpe
+CORNERS=BC`.
 
 | Top | Cells | Area (um^2) | Macros | Worst setup slack, slow corner | Worst hold slack, fast corner | Run time, peak memory | Measured by |
 | --- | ---: | ---: | ---: | --- | --- | --- | --- |
 | `pmd_top_hs` | 2,384,321 | 301,623 | 71 | +480.4 ps | -2.0 ps | 3 h 23 min on the shared machine, 10.4 GB | `make synth SYNTH_TOP=pmd_top_hs ABC_AREA=1` |
-| `pmd_top_cpe`, earlier RTL | 3,848,234 | 510,294 | 213 | +412.9 ps | not timed | 2 h 43 min, 12.1 GB | `make synth SYNTH_TOP=pmd_top_cpe ABC_AREA=1 CORNERS=WC` |
+| `pmd_top_cpe` | 3,820,338 | 505,092 | 188 | +403.8 ps | -2.0 ps | 2 h 44 min on the shared 8-core machine (Yosys 2 h 24 min and 8.4 GB), about 13.5 GB in its timing step; fast corner 12 min | `make synth SYNTH_TOP=pmd_top_cpe ABC_AREA=1 CORNERS=WC`, then `make synth-timing SYNTH_TOP=pmd_top_cpe CORNERS=BC` |
 
 The worst setup path of both tops is the APB read data, from input to output, at
-`prdata`. The handset's worst hold path at the fast corner ends at a data pin of an LMMSE
+`prdata`. The worst hold path of both at the fast corner ends at a data pin of an LMMSE
 LLR store macro (`u_core.u_lmmse_llr/u_group_store`), whose Liberty view asks for 50 ps of
 hold. That miss is before any clock tree or hold repair, which the layout flow adds. At the
-slow corner the same pin has +47.8 ps. For a CPE run that can time only the slow corner on
-this machine, `make synth-timing SYNTH_TOP=pmd_top_cpe CORNERS=BC` times the fast corner
-on the same netlist in a second OpenSTA run.
+slow corner the same pin has +47.8 ps. Counting the paths from `rst_n`, the CPE's worst
+setup slack at the slow corner is -40.8 ps. That path runs from the `rst_n` port through the
+QRD's row-store read enable (`output_read`), which is gated with `rst_n` and is one
+unbuffered net with 1,163.6 ps in a single BUFx3 before placement (Timing in the
+microarchitecture document). At the fast corner the CPE has +682.5 ps of setup slack.
 
-The nets with the most loads in the handset netlist, from `make fanout
-SYNTH_TOP=pmd_top_hs`, which `make synth` runs after synthesis. Loads are counted through
-buffers and across the kept hierarchy, per bit, and a net without an RTL name is named by
-the cells that drive it. The clocks, 80,163 loads on `clk` and 148,855 on the gated
-K-best clock, are left out. The microarchitecture document (Timing) gives the reason each
-of these nets is kept.
+The nets with the most loads in each netlist, from `make fanout SYNTH_TOP=pmd_top_hs` and
+`make fanout SYNTH_TOP=pmd_top_cpe`, which `make synth` runs after synthesis. Loads are
+counted through buffers and across the kept hierarchy, per bit, and a net without an RTL
+name is named by the cells that drive it. The clocks are left out: 80,163 loads on `clk`
+and 148,855 on the gated K-best clock in the handset, and 237,085 and 180,338 in the CPE.
+The microarchitecture document (Timing) gives the reason each of these nets is kept.
+Handset:
 
 | Net | Instance | Loads |
 | --- | --- | ---: |
@@ -292,27 +294,35 @@ of these nets is kept.
 | `link_next_ctx[10]` | `u_core.u_kbest` | 1,618 |
 | `!read_address[0]` of a K-best row store | `u_core.u_kbest.g_level[3].g_store.u_row_store` | 1,595 |
 
-Cells and area per unit, from the synthesized hierarchy. The handset columns are of the
-shipped RTL and the CPE columns of the earlier CPE run. The DMA row adds up its kept
+CPE:
+
+| Net | Instance | Loads |
+| --- | --- | ---: |
+| `fetch_column[0]`, `[4]`, `[8]`, `[12]`, `[16]`, `[20]` and `[24]` of the QRD steps | `u_core.u_qrd` | 7,793 each |
+| `!(in.ready && in.valid)`, the input register enable | `u_core.u_rinv` | 5,485 |
+| `inverse_take`, the load of the filter stage | `u_core.u_rinv` | 5,372 |
+| `qrd_out.valid`, the QRD's output valid | `u_core` | 4,704 |
+
+Cells and area per unit, from the synthesized hierarchy, of the shipped RTL. The DMA row adds up its kept
 modules. The share is of the top's area, and the rest of the area is the glue logic of
 the tops and the core.
 
 | Unit | Handset cells | Area (um^2) | Macros | Share | CPE cells | Area (um^2) | Macros | Share |
 | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: |
-| `pmd_kbest` | 1,368,032 | 170,104 | 4 | 56.4 % | 1,572,204 | 202,662 | 52 | 39.7 % |
-| `pmd_qrd` | 474,527 | 62,327 | 28 | 20.7 % | 1,430,975 | 191,773 | 104 | 37.6 % |
-| `pmd_rinv` | 154,092 | 17,839 | 0 | 5.9 % | 213,904 | 26,927 | 0 | 5.3 % |
-| `pmd_mve` | 88,484 | 11,366 | 16 | 3.8 % | 182,138 | 23,660 | 10 | 4.6 % |
-| `pmd_list_llr` | 82,120 | 9,705 | 0 | 3.2 % | 91,440 | 10,862 | 0 | 2.1 % |
-| `pmd_lmmse_llr` | 77,416 | 9,188 | 5 | 3.0 % | 81,308 | 10,072 | 9 | 2.0 % |
-| `pmd_pack` | 61,340 | 8,870 | 10 | 2.9 % | 79,525 | 12,012 | 18 | 2.4 % |
-| `pmd_ingest` | 46,383 | 5,491 | 0 | 1.8 % | 79,338 | 9,795 | 0 | 1.9 % |
-| `pmd_re_issue` | 7,771 | 3,267 | 8 | 1.1 % | 10,183 | 5,736 | 16 | 1.1 % |
-| `pmd_select` | 9,586 | 1,525 | 0 | 0.5 % | 33,699 | 5,536 | 0 | 1.1 % |
-| `pmd_regs` | 11,507 | 1,506 | 0 | 0.5 % | 12,633 | 1,639 | 0 | 0.3 % |
-| `pmd_job_queue` | 2,874 | 407 | 0 | 0.1 % | 5,464 | 885 | 0 | 0.2 % |
-| `pmd_dma` |  |  |  |  | 54,779 | 8,638 | 4 | 1.7 % |
-| Whole top | 2,384,321 | 301,623 | 71 | 100 % | 3,848,234 | 510,294 | 213 | 100 % |
+| `pmd_kbest` | 1,368,032 | 170,104 | 4 | 56.4 % | 1,555,379 | 198,201 | 27 | 39.2 % |
+| `pmd_qrd` | 474,527 | 62,327 | 28 | 20.7 % | 1,425,631 | 191,569 | 104 | 37.9 % |
+| `pmd_rinv` | 154,092 | 17,839 | 0 | 5.9 % | 213,039 | 26,864 | 0 | 5.3 % |
+| `pmd_mve` | 88,484 | 11,366 | 16 | 3.8 % | 178,695 | 23,326 | 10 | 4.6 % |
+| `pmd_list_llr` | 82,120 | 9,705 | 0 | 3.2 % | 90,836 | 10,794 | 0 | 2.1 % |
+| `pmd_lmmse_llr` | 77,416 | 9,188 | 5 | 3.0 % | 80,288 | 9,950 | 9 | 2.0 % |
+| `pmd_pack` | 61,340 | 8,870 | 10 | 2.9 % | 75,841 | 11,637 | 18 | 2.3 % |
+| `pmd_ingest` | 46,383 | 5,491 | 0 | 1.8 % | 82,265 | 10,065 | 0 | 2.0 % |
+| `pmd_re_issue` | 7,771 | 3,267 | 8 | 1.1 % | 11,106 | 5,883 | 16 | 1.2 % |
+| `pmd_select` | 9,586 | 1,525 | 0 | 0.5 % | 33,589 | 5,521 | 0 | 1.1 % |
+| `pmd_regs` | 11,507 | 1,506 | 0 | 0.5 % | 12,631 | 1,640 | 0 | 0.3 % |
+| `pmd_job_queue` | 2,874 | 407 | 0 | 0.1 % | 5,510 | 889 | 0 | 0.2 % |
+| `pmd_dma` |  |  |  |  | 54,692 | 8,630 | 4 | 1.7 % |
+| Whole top | 2,384,321 | 301,623 | 71 | 100 % | 3,820,338 | 505,092 | 188 | 100 % |
 
 The bits that each unit keeps, measured by `make unit-bits SYNTH_TOP=pmd_top_hs` and
 `make unit-bits SYNTH_TOP=pmd_top_cpe` on the elaborated netlist that synthesis starts
@@ -394,19 +404,17 @@ handset does not compile with the flow's models in the memory allowed.
 
 The test suite passes with these items open. Each has its reason.
 
-1. Both full tops meet setup before placement, but only with the flow's ABC area script
-   (`ABC_AREA=1`), because a handset run with the default speed script was still in ABC
-   after 1 hour 50 minutes. The first CPE synthesis failed setup by 701.8 ps: the R
-   inversion's input ready passed through the selector into the QRD's output handshake,
-   where it chose the read enable of all 104 row-store macros (design review finding
-   AR4). The QRD now reads a group only into an empty output register, and the rerun
-   has +412.9 ps. The CPE has not been synthesized since on the shipped RTL. Its last run
-   was stopped after 2 h 15 min, at the 61st of its modules' ABC mappings, because the
-   shared machine ran it at less than half of one core. Its timing step with both corners
-   ran out of memory under an 11 GB limit on virtual memory, so its hold at the fast
-   corner has not been timed, and `make synth-timing SYNTH_TOP=pmd_top_cpe CORNERS=BC`
-   exists for that. The handset's worst hold slack at the fast corner is -2.0 ps, before
-   any clock tree or hold repair. Neither top has been placed (known issues 2 and 15).
+1. Both full tops meet setup before placement on every path that does not start at
+   `rst_n`, but only with the flow's ABC area script (`ABC_AREA=1`), because a handset run
+   with the default speed script was still in ABC after 1 hour 50 minutes. The CPE has
+   +403.8 ps at the slow corner. Counting the paths from `rst_n`, the CPE misses setup by
+   40.8 ps before placement, through the QRD's row-store read enable, which is gated with
+   `rst_n` so that it holds at the first reset edge and is one unbuffered net until
+   placement (Timing in the microarchitecture document). Both tops miss hold by 2.0 ps at
+   the fast corner at a data pin of an LMMSE LLR store macro, before any clock tree or
+   hold repair. The CPE's timing step needs about 13.5 GB with the slow corner alone, so
+   its fast corner is timed in a second run (`make synth-timing SYNTH_TOP=pmd_top_cpe
+   CORNERS=BC`). Neither top has been placed (known issues 2 and 15).
 2. Layout: `pmd_select`, the register file with the job queue, one RAM wrapper on four
    macros, `pmd_re_issue` with the eight macros of its RE buffer, the K-best clock gate,
    one QRD tree level, the QRD row store and the R inversion's scale have been laid out
@@ -439,14 +447,13 @@ The test suite passes with these items open. Each has its reason.
    define. The RAM checker fails a simulation in which a `pmd_ram_1r1w` reads the word
    that it writes in the same cycle.
 4. Area is far above the review's estimate. The handset synthesizes to 301,623 um^2 and
-   the CPE, on an earlier RTL, to 510,294 um^2, and 61 % of the handset's bits in flops
-   are in the K-best levels (see the full-top results). Every item of area that the microarchitecture
+   the CPE to 505,092 um^2, and 61 % of the handset's bits in flops are in the K-best
+   levels (see the full-top results). Every item of area that the microarchitecture
    document lists as having no throughput reason has been cut. The last but one moved the
    layer count and modulation of a group into the RE tag, which removed four 32-entry
-   copies of 800 bits together but made every register and queue entry that holds a tag
-   6 bits wider. It saved 368 bits in flops in the handset and 373 in the CPE, as
-   measured by `make unit-bits SYNTH_TOP=pmd_top_hs` and `make unit-bits
-   SYNTH_TOP=pmd_top_cpe`. The handset figure is of the shipped RTL.
+   copies of 800 bits together but made every register and queue entry that holds a tag 6
+   bits wider. It saved 368 bits in flops in the handset and 373 in the CPE, as measured
+   by `make unit-bits SYNTH_TOP=pmd_top_hs` and `make unit-bits SYNTH_TOP=pmd_top_cpe`.
 5. `make synth` keeps the units as modules so that it can report each unit's cells and
    area, and constants do not cross a kept module boundary. The handset's ingest with its
    normalizer, packer, register file and job queue therefore leave out their DMA logic by
@@ -527,24 +534,32 @@ The test suite passes with these items open. Each has its reason.
     that the detectors deliver are checked in simulation only. The context proofs and the
     packer's formal harnesses are of the handset build.
 15. The nets that the Timing section of the microarchitecture document marks as fixed are
-    now driven from flops: the R inversion's and the selector's input readies, a store
-    enable per unit for the parameter broadcast, the K-best clock-gate enable and the
-    packer's reorder-buffer read enables. The handset synthesized on this RTL with +480.4
-    ps of setup slack at the slow corner, the same worst path as before. In its netlist
-    the nets above 2,000 loads are the column selects of the QRD steps (3,897 loads) and
-    the context outputs of the K-best levels (2,471), both mux selects one or two gates
-    from flops, which the Timing section keeps until those units are laid out. The CPE
-    has not been synthesized on this RTL (known issue 1), and no full top has been
-    placed. The RE issue still decides each issue in the cycle in which it reads the RE
-    buffer's macros, which the unit alone routes with +54.5 ps of setup slack.
+    driven from flops: the R inversion's and the selector's input readies, a store enable
+    per unit for the parameter broadcast, the K-best clock-gate enable and the packer's
+    reorder-buffer read enables. Both tops synthesized on this RTL. The nets above 2,000
+    loads are the column selects of the QRD steps (3,897 loads in the handset and 7,793 in
+    the CPE), the context outputs of the K-best levels (2,471, handset), and in the CPE
+    the R inversion's input and filter-stage loads (5,485 and 5,372) and the QRD's output
+    valid (4,704). Each is one or two gates from flops, and the Timing section keeps them
+    until those units are laid out. No full top has been placed. The RE issue still
+    decides each issue in the cycle in which it reads the RE buffer's macros, which the
+    unit alone routes with +54.5 ps of setup slack.
 16. At the first reset edge the control flops still hold their power-up values, and a
-    `pmd_ram_1r1w` whose read and write enables are decoded from them can read the word
-    it writes in that cycle. The read data is never used, but the macros leave that read
+    `pmd_ram_1r1w` whose read and write enables are decoded from them can read the word it
+    writes in that cycle. The read data is never used, but the macros leave that read
     undefined. The QRD row stores gate their read enable with `rst_n`. The row stores of
     the DMA stream and write buffer, the K-best and LLR parameter stores, the
     matrix-vector engine, the packer's reorder buffer, the QRD steps' column buffers and
-    the RE issue's buffers do not. The top and unit runs at their fixed seeds show no
-    such read in them. Other seeds were not run.
+    the RE issue's buffers do not. With the reset monitor (Verification, Unit tests), both
+    enables of one RAM were asserted at that edge in 117 edges over 143 handset top seeds
+    and 35 over 60 CPE top seeds. In the CPE top, two of those were reads of the word
+    being written: K-best level 15 at `PMD_SEED=22` and the reorder buffer at
+    `PMD_SEED=30`. At both seeds `test_top_cpe[lmmse_then_kbest16]` fails the RAM checker,
+    with or without the monitor, and it passes at its default seed. The unit benches at
+    seeds 1–20 showed no such read. The LLR and RE issue benches cannot show one, because
+    they drive those enables from bench inputs that are idle in reset. Neither the checker
+    nor the monitor judges an edge at time 0, which Verilator can take from a random clock
+    of 1 before a unit bench starts its clock.
 17. The synthesized handset netlist passes `make gate-x`: started from X, every control
     output is known from the first cycle after one reset edge, through 200 idle cycles, an
     APB read and an APB write. The run uses the primitive netlist, whose cells are checked
@@ -564,3 +579,10 @@ The test suite passes with these items open. Each has its reason.
     cycles in the handset and 273 to 280 in the CPE before the group's parameter
     broadcast, so the gated domain is clocked with nothing to do for that time (design
     review finding AR7). Its power has not been estimated.
+19. The reset loops of `test_list_llr`, `test_lmmse_llr`, `test_mve`, `test_clock_gate`
+    and `test_kbest`, and the output sampling of `test_ingest`, check the outputs from the
+    first falling clock edge, before a rising edge has reset the flops. Where the random
+    start value of the clock is 1, that edge comes first, and they can fail on power-up
+    values, as `test_qrd` and `test_dma_read` did before they were changed to wait for a
+    rising edge. These benches passed at seeds 1 to 20 in the reset-monitor sweep of the
+    verification document, and CI runs each at its fixed seed.
