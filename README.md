@@ -265,7 +265,7 @@ CORNERS=BC`.
 | Top | Cells | Area (um^2) | Macros | Worst setup slack, slow corner | Worst hold slack, fast corner | Run time, peak memory | Measured by |
 | --- | ---: | ---: | ---: | --- | --- | --- | --- |
 | `pmd_top_hs` | 2,384,321 | 301,623 | 71 | +480.4 ps | -2.0 ps | 3 h 23 min on the shared machine, 10.4 GB | `make synth SYNTH_TOP=pmd_top_hs ABC_AREA=1` |
-| `pmd_top_cpe` | 3,820,338 | 505,092 | 188 | +403.8 ps | -2.0 ps | 2 h 44 min on the shared 8-core machine (Yosys 2 h 24 min and 8.4 GB), about 13.5 GB in its timing step; fast corner 12 min | `make synth SYNTH_TOP=pmd_top_cpe ABC_AREA=1 CORNERS=WC`, then `make synth-timing SYNTH_TOP=pmd_top_cpe CORNERS=BC` |
+| `pmd_top_cpe` | 3,820,338 | 505,092 | 188 | +403.8 ps | -2.0 ps | 2 h 44 min on the shared 8-core machine (Yosys 2 h 24 min and 8.4 GB), about 13.5 GB in its timing step. The fast-corner run reported its data paths after 13 min and was stopped in its clock-gate check to free memory | `make synth SYNTH_TOP=pmd_top_cpe ABC_AREA=1 CORNERS=WC`, then `make synth-timing SYNTH_TOP=pmd_top_cpe CORNERS=BC` |
 
 The worst setup path of both tops is the APB read data, from input to output, at
 `prdata`. The worst hold path of both at the fast corner ends at a data pin of an LMMSE
@@ -275,7 +275,9 @@ slow corner the same pin has +47.8 ps. Counting the paths from `rst_n`, the CPE'
 setup slack at the slow corner is -40.8 ps. That path runs from the `rst_n` port through the
 QRD's row-store read enable (`output_read`), which is gated with `rst_n` and is one
 unbuffered net with 1,163.6 ps in a single BUFx3 before placement (Timing in the
-microarchitecture document). At the fast corner the CPE has +682.5 ps of setup slack.
+microarchitecture document). At the fast corner the CPE has +682.5 ps of setup slack. At the slow corner the enable of
+the K-best clock gate has +2,194.3 ps of setup and +111.5 ps of hold slack in the CPE, and
+its fast-corner check has not been run on the CPE.
 
 The nets with the most loads in each netlist, from `make fanout SYNTH_TOP=pmd_top_hs` and
 `make fanout SYNTH_TOP=pmd_top_cpe`, which `make synth` runs after synthesis. Loads are
