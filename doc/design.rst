@@ -419,7 +419,7 @@ where it differs.
        (about 40 bits)
      - Decoded in the same cycle from the context copies (held, malformed, ready, and
        the slot's abort bit), the gap, credit and drain counters
-     - Kept for now. The unit alone is routed with +54.5 ps of setup slack (``make pnr
+     - Kept for now. The unit alone is routed with +833.0 ps of setup slack at the slow corner (``make pnr
        SYNTH_TOP=pmd_re_issue_syn``). A registered decision, as in the packer, fixes it
        if the full top fails here, but every interval rule of the issue (gap, drain,
        credits) counts from the decision cycle and has to move with it.

@@ -133,7 +133,7 @@ Each figure names the command that measured it. Targets are the requirements'.
 | Packer drain reads every RE of a group once and in order (only those issued if the group is aborted), and sends all its data beats before its status beat | proof | proved (k-induction, packer table and RE issue modeled) | `make formal` |
 | Cycles from the job queue's last status input of the oldest job to its record push | 5 from the beat leaving the block | 1, proved (k-induction) | `make formal` |
 | Line and branch coverage of `rtl/` | 90 % | 91.9 % lines, 92.2 % branches | `make coverage` |
-| Checker cover points required in their builds by `dv/cover_points.csv` | every one hit | 152 of 152 | `make coverage` |
+| Checker cover points required in their builds by `dv/cover_points.csv` | every one hit | 153 of 153 | `make coverage` |
 | Mutants killed or proved equivalent, 38 rows (32 core, 6 DMA) | at most 2 waived | 31 killed, 6 proved, 1 waived | `make mutants` |
 
 Synthesis of single units through their test wrappers, before placement, at the slow
@@ -157,16 +157,17 @@ and have not been rerun.
 
 Layout through the stock flow, with the same configuration and constraints. The port
 delays are timed from the clock pin of one register of the block (Port constraints in the
-microarchitecture document). The rows of `pmd_select`, `pmd_regs` with `pmd_job_queue`,
-`pmd_re_issue` and the QRD tree level were run before that change, with the ports timed
-from the clock port, and have not been rerun.
+microarchitecture document). The rows of `pmd_regs` with `pmd_job_queue` and of the QRD tree
+level were run before that change, with the ports timed from the clock port, and have
+not been rerun. The `pmd_select` and `pmd_re_issue` rows were rerun with it, 52 and 81
+minutes with three flow threads, 5.4 and 6.2 GB.
 
 | Unit | Cells | Router DRC | Setup slack slow / fast | Hold slack slow / fast | Command |
 | --- | --- | --- | --- | --- | --- |
-| `pmd_select` (handset) | 10k | 0, no unrouted net | +603 / +831 ps | +30 / +52 ps | `make pnr SYNTH_TOP=pmd_select_tb CORE_UTILIZATION=30` |
+| `pmd_select` (handset) | 10,189 (13,311 placed) | 0, no unrouted net | +436.1 / +1,104.7 ps | +104.1 / +46.6 ps | `make pnr SYNTH_TOP=pmd_select_tb CORE_UTILIZATION=30 SYNTH_FILES="rtl/pmd_pkg.sv rtl/pmd_qrd_out_if.sv rtl/pmd_table_if.sv rtl/pmd_select.sv dv/tests/unit/pmd_select_tb.sv"` |
 | `pmd_regs` and `pmd_job_queue` (handset) | 11.8k | 0, no unrouted net | +151 / +578 ps | +37 / +39 ps | `make pnr SYNTH_TOP=pmd_job_queue_tb CORE_UTILIZATION=30` |
 | `pmd_ram_1r1w`, 256 x 128 on four fakeregfile 128x64 | 301 (1,394 placed) and 4 macros | 0, no unrouted net | +1,179.6 / +1,380.7 ps | +113.8 / +73.8 ps | `make pnr SYNTH_TOP=pmd_ram_1r1w SYNTH_PARAMS="DEPTH 256 WIDTH 128" SYNTH_NAME=pmd_ram_1r1w_macro` |
-| `pmd_re_issue` (handset), RE buffer on eight fakeregfile 128x64 | 6.9k and 8 macros | 0, no unrouted net | +996 / +1,364 ps | +54.5 / +8.6 ps | `make pnr SYNTH_TOP=pmd_re_issue_syn CORE_UTILIZATION=20` |
+| `pmd_re_issue` (handset), RE buffer on eight fakeregfile 128x64 | 7,875 (10,411 placed) and 8 macros | 0, no unrouted net | +833.0 / +1,262.1 ps | +58.0 / +26.2 ps | `make pnr SYNTH_TOP=pmd_re_issue_syn CORE_UTILIZATION=20` |
 | K-best clock gate, `pmd_kbest_gate` and `pmd_clock_gate`, with the enable from a flop | 262 | 0, no unrouted net | +1,511.6 / +1,586.0 ps | +53.3 / +26.5 ps | `make pnr SYNTH_TOP=pmd_clock_gate_syn SYNTH_FILES="rtl/pmd_pkg.sv rtl/pmd_grp_info_if.sv rtl/pmd_kbest_gate.sv rtl/pmd_clock_gate.sv syn/pmd_clock_gate_syn.sv"` |
 | QRD tree level (handset), first level of a column step | 14,727 | 0, no unrouted net | +813.0 / +1,480.8 ps | +43.8 / +25.6 ps | `make pnr SYNTH_TOP=pmd_qrd_level_syn CORE_UTILIZATION=30 SYNTH_FILES="rtl/pmd_pkg.sv rtl/pmd_cordic.sv rtl/pmd_qrd_level.sv syn/pmd_qrd_level_syn.sv"` |
 | QRD row store (CPE), 32 x 579 on 13 fakeregfile 32x46 | 1,199 and 13 macros | 0, no unrouted net | +1,487.3 / +1,579.5 ps | +57.0 / **-0.5 ps**, a miss (known issue 2) | `make pnr SYNTH_TOP=pmd_qrd_rows_syn CORE_UTILIZATION=30 SYNTH_FILES="rtl/pmd_pkg.sv rtl/pmd_ram_1r1w_tile.sv rtl/pmd_ram_1r1w.sv syn/pmd_qrd_rows_syn.sv"` |
@@ -438,9 +439,9 @@ The test suite passes with these items open. Each has its reason.
    ahead of the registers (`-delay_buffer_derate 0` through `CTS_ARGS`) has not been
    tried. The register that the ports are timed from is the first that the tool lists,
    so the port model is off by up to the block's own skew (44 and 37 ps in the row
-   store), and no clock uncertainty is set. The runs of `pmd_select`, the register file
-   with the job queue, `pmd_re_issue` and the QRD tree level were timed with the ports
-   against the clock port and have not been rerun.
+   store), and no clock uncertainty is set. The runs of the register file with the job queue
+   and of the QRD tree level were timed with the ports against the clock port and have
+   not been rerun.
 3. Arrays above 4,096 bits are on the ASAP7 fakeregfile macros, but the
    packer's group fields, the RE issue's context copy and the narrower K-best row stores
    stay in flops because each is 4,096 bits or fewer (see Storage in the
@@ -545,7 +546,7 @@ The test suite passes with these items open. Each has its reason.
     valid (4,704). Each is one or two gates from flops, and the Timing section keeps them
     until those units are laid out. No full top has been placed. The RE issue still
     decides each issue in the cycle in which it reads the RE buffer's macros, which the
-    unit alone routes with +54.5 ps of setup slack.
+    unit alone routes with +833.0 ps of setup slack at the slow corner.
 16. At the first reset edge the control flops still hold their power-up values, and a
     `pmd_ram_1r1w` whose read and write enables are decoded from them can read the word it
     writes in that cycle. The read data is never used, but the macros leave that read
