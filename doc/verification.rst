@@ -1117,24 +1117,26 @@ and prints the log of each background step once it has waited for it, lint and e
 after the coverage step and the proofs at the end. Every step prints the seconds since the
 start of the run.
 
-The last run passed in 1,485 s (24 minutes 45 seconds) against the 30 minutes aimed at,
+The last run passed in 1,951 s (32 minutes 31 seconds) against the 30 minutes aimed at,
 on a clean clone with an empty HOME and an empty compiler cache, on the 8-core machine
-while nothing else ran:
+while two layouts and a gate-level compile of the CPE netlist ran beside it. The run
+before it, on a quiet machine and with 386 tests, took 1,485 s.
 
 ==================================== ======== ==========================================
 Step                                 Time     Result
 ==================================== ======== ==========================================
-Packages and tool check              5 s
-``make lint``, in the background     75 s     PASS
-``make elab``, in the background     206 s    PASS
-``make coverage`` (6 test jobs)      965 s    386 passed, 91.9 % lines, 92.2 % branches,
-                                              152 of 152 required cover points. The build
-                                              pass took 598 s and the test pass 352 s
-``make mutants``                     515 s    31 killed, 6 proved, 1 waived
-``make formal``, in the background   523 s    17 tasks PASS, done during the coverage step
+Packages and tool check              11 s
+``make lint``, in the background     106 s    PASS
+``make elab``, in the background     261 s    PASS
+``make coverage`` (6 test jobs)      1,050 s  411 passed and 2 known issues (XFAIL),
+                                              91.9 % lines, 92.2 % branches, 153 of 153
+                                              required cover points. The build pass took
+                                              725 s and the test pass 312 s
+``make mutants``                     878 s    31 killed, 6 proved, 1 waived
+``make formal``, in the background   661 s    21 tasks PASS, done during the coverage step
 ==================================== ======== ==========================================
 
-The run before these changes took 44 minutes 27 seconds, 1,652 s of it in ``make
+An earlier run, before the builds were shared, took 44 minutes 27 seconds, 1,652 s of it in ``make
 coverage``. It ran lint and elaboration ahead of the coverage step, with five test jobs,
 and gave each test file to one worker (``--dist loadfile``), so the CPE top-level file, 44
 cases behind a coverage build of about 12 minutes, ran alone for the last part of the
@@ -1188,8 +1190,8 @@ Measure                                          Result       Run
 ================================================ ============ ============================
 Lines of ``rtl/``                                91.9 %       ``make coverage``
 Branches of ``rtl/``                             92.2 %       ``make coverage``
-Checker cover points hit, counted per instance   250 of 327   ``make coverage``
-Required cover points hit, by checker and build  152 of 152   ``make coverage``
+Cover points by checker and build                190          ``make coverage``
+Required cover points hit, by checker and build  153 of 153   ``make coverage``
 ================================================ ============ ============================
 
 Lines and branches are also counted per instance. Functions that run only at elaboration,
@@ -1258,7 +1260,7 @@ Point                                    Build              Case                
 ``qrd_slots_full`` was added after that run to reach ``pmd_qrd_checker.c_full`` in
 ``pmd_top_cpe_tb``, which made the point required there and raised the required points to
 153. It has been run alone with ``PMD_COVERAGE=1`` (36 s of simulation after a 6-minute
-build, the point hit in 956 cycles), but no full ``make coverage`` has been run since.
+build, the point hit in 956 cycles), and the CI run above hit all 153.
 
 The run times are those of the coverage builds on the shared machine. every_slot_held also
 passed with the CPE parameters (32 s), in a build without coverage. ``y_overflow_groups``
