@@ -152,8 +152,10 @@ and have not been rerun.
 | `pmd_dma` (CPE), through `syn/pmd_dma_syn.sv` | 52,839 and 4 fakeregfile 64x64, 8,437 um^2 | +464 ps | `make synth SYNTH_TOP=pmd_dma_syn` |
 | `pmd_re_issue` (handset), through `syn/pmd_re_issue_syn.sv` | 6,895 and 8 fakeregfile 128x64, 3,111 um^2 | +1,135 ps | `make synth SYNTH_TOP=pmd_re_issue_syn` |
 | LMMSE bias and LLR scale of the R inversion (handset), through `syn/pmd_rinv_scale_syn.sv` | 8,501, 1,212 um^2 | +915.0 ps | `make synth SYNTH_TOP=pmd_rinv_scale_syn SYNTH_FILES="rtl/pmd_pkg.sv rtl/pmd_rinv_scale.sv syn/pmd_rinv_scale_syn.sv"` |
-| K-best sorter engine of the first level (handset), through `syn/pmd_kbest_sorter_syn.sv` | 22,691, 3,117 um^2 | +1,522.5 ps | `make synth SYNTH_TOP=pmd_kbest_sorter_syn SYNTH_FILES="rtl/pmd_pkg.sv rtl/pmd_kbest_sorter.sv syn/pmd_kbest_sorter_syn.sv"` |
-| K-best expander of the first level (handset), through `syn/pmd_kbest_expand_syn.sv` | 29,856, 4,010 um^2 | +809.8 ps | `make synth SYNTH_TOP=pmd_kbest_expand_syn SYNTH_FILES="rtl/pmd_pkg.sv rtl/pmd_kbest_expand.sv syn/pmd_kbest_expand_syn.sv"` |
+| R inversion back substitution (handset), through `syn/pmd_rinv_backsub_syn.sv` | 35,554, 4,745 um^2 | +687.5 ps | `make synth SYNTH_TOP=pmd_rinv_backsub_syn SYNTH_FILES="rtl/pmd_pkg.sv rtl/pmd_rinv_backsub.sv syn/pmd_rinv_backsub_syn.sv"` |
+| LMMSE filter of the R inversion (handset), through `syn/pmd_rinv_filter_syn.sv` | 33,439, 4,580 um^2 | +845.1 ps | `make synth SYNTH_TOP=pmd_rinv_filter_syn SYNTH_FILES="rtl/pmd_pkg.sv rtl/pmd_rinv_filter.sv syn/pmd_rinv_filter_syn.sv"` |
+| K-best sorter engine of the last search level (handset), through `syn/pmd_kbest_sorter_syn.sv` | 22,691, 3,117 um^2 | +1,522.5 ps | `make synth SYNTH_TOP=pmd_kbest_sorter_syn SYNTH_FILES="rtl/pmd_pkg.sv rtl/pmd_kbest_sorter.sv syn/pmd_kbest_sorter_syn.sv"` |
+| K-best expander of the last search level (handset), through `syn/pmd_kbest_expand_syn.sv` | 29,856, 4,010 um^2 | +809.8 ps | `make synth SYNTH_TOP=pmd_kbest_expand_syn SYNTH_FILES="rtl/pmd_pkg.sv rtl/pmd_kbest_expand.sv syn/pmd_kbest_expand_syn.sv"` |
 
 Layout through the stock flow, with the same configuration and constraints. The port
 delays are timed from the clock pin of one register of the block (Port constraints in the
@@ -171,6 +173,8 @@ minutes with three flow threads, 5.4 and 6.2 GB.
 | K-best clock gate, `pmd_kbest_gate` and `pmd_clock_gate`, with the enable from a flop | 262 | 0, no unrouted net | +1,511.6 / +1,586.0 ps | +53.3 / +26.5 ps | `make pnr SYNTH_TOP=pmd_clock_gate_syn SYNTH_FILES="rtl/pmd_pkg.sv rtl/pmd_grp_info_if.sv rtl/pmd_kbest_gate.sv rtl/pmd_clock_gate.sv syn/pmd_clock_gate_syn.sv"` |
 | QRD tree level (handset), first level of a column step | 14,727 | 0, no unrouted net | +813.0 / +1,480.8 ps | +43.8 / +25.6 ps | `make pnr SYNTH_TOP=pmd_qrd_level_syn CORE_UTILIZATION=30 SYNTH_FILES="rtl/pmd_pkg.sv rtl/pmd_cordic.sv rtl/pmd_qrd_level.sv syn/pmd_qrd_level_syn.sv"` |
 | QRD row store (CPE), 32 x 579 on 13 fakeregfile 32x46 | 1,199 and 13 macros | 0, no unrouted net | +1,487.3 / +1,579.5 ps | +57.0 / **-0.5 ps**, a miss (known issue 2) | `make pnr SYNTH_TOP=pmd_qrd_rows_syn CORE_UTILIZATION=30 SYNTH_FILES="rtl/pmd_pkg.sv rtl/pmd_ram_1r1w_tile.sv rtl/pmd_ram_1r1w.sv syn/pmd_qrd_rows_syn.sv"` |
+| K-best sorter engine of the last search level (handset) | 22,691 (23,187 placed) | 0, no unrouted net | +607.3 / +1,512.8 ps | +60.8 / +29.3 ps | `make pnr SYNTH_TOP=pmd_kbest_sorter_syn CORE_UTILIZATION=30 SYNTH_FILES="rtl/pmd_pkg.sv rtl/pmd_kbest_sorter.sv syn/pmd_kbest_sorter_syn.sv"` |
+| K-best row store of layer 0 (handset), 32 x 159 on 4 fakeregfile 32x46 | 341 (1,387 placed) and 4 macros | 0, no unrouted net | +1,503.1 / +1,578.2 ps | +56.5 / **-4.6 ps**, a miss after one attempt (known issue 2) | `make pnr SYNTH_TOP=pmd_kbest_rows_syn CORE_UTILIZATION=30 SYNTH_FILES="rtl/pmd_pkg.sv rtl/pmd_ram_1r1w_tile.sv rtl/pmd_ram_1r1w.sv syn/pmd_kbest_rows_syn.sv"` |
 | LMMSE bias and LLR scale of the R inversion (handset) | 8,501 | 0, no unrouted net | +748.9 / +1,534.3 ps | +58.8 / +27.8 ps | `make pnr SYNTH_TOP=pmd_rinv_scale_syn CORE_UTILIZATION=30 SYNTH_FILES="rtl/pmd_pkg.sv rtl/pmd_rinv_scale.sv syn/pmd_rinv_scale_syn.sv"` |
 
 Each run names the unit's sources and its test wrapper in `SYNTH_FILES`, as the unit's
@@ -203,7 +207,9 @@ The units below `pmd_re_issue` in the table are laid out through layout wrappers
 unit drives and takes that port in the design, so the port delays of the constraints
 reach the unit only through flops. Each wrapper keeps the shipped parameters of the
 handset, except the QRD row store, which has the CPE's size. The wrappers that have not
-been run yet are listed with the files they need.
+been run yet are listed with the files they need. With three flow threads on the shared
+machine, the sorter engine took 2 h 26 min and 8.9 GB (detailed routing 1 h 47 min) and
+the K-best row store 10 minutes and 1.7 GB.
 
 | Wrapper | Unit | Files in `SYNTH_FILES`, after `rtl/pmd_pkg.sv` |
 | --- | --- | --- |
@@ -211,8 +217,11 @@ been run yet are listed with the files they need.
 | `syn/pmd_qrd_level_syn.sv` | First tree level of a QRD column step, two pairs on one CORDIC lane | `rtl/pmd_cordic.sv rtl/pmd_qrd_level.sv` |
 | `syn/pmd_qrd_rows_syn.sv` | Row store of a QRD column step | `rtl/pmd_ram_1r1w_tile.sv rtl/pmd_ram_1r1w.sv` |
 | `syn/pmd_rinv_scale_syn.sv` | LMMSE bias and LLR scale of the R inversion | `rtl/pmd_rinv_scale.sv` |
-| `syn/pmd_kbest_expand_syn.sv` | Child expansion of the first K-best level | `rtl/pmd_kbest_expand.sv` |
-| `syn/pmd_kbest_sorter_syn.sv` | One sorter engine of the first K-best level, the level with the longest paths | `rtl/pmd_kbest_sorter.sv` |
+| `syn/pmd_rinv_backsub_syn.sv` | Back substitution of the R inversion | `rtl/pmd_rinv_backsub.sv` |
+| `syn/pmd_rinv_filter_syn.sv` | LMMSE filter generation of the R inversion | `rtl/pmd_rinv_filter.sv` |
+| `syn/pmd_kbest_expand_syn.sv` | Child expansion of level 0, the last level of the K-best search | `rtl/pmd_kbest_expand.sv` |
+| `syn/pmd_kbest_sorter_syn.sv` | One sorter engine of level 0, the level with the longest paths and the widest path | `rtl/pmd_kbest_sorter.sv` |
+| `syn/pmd_kbest_rows_syn.sv` | Row store of layer 0, the largest K-best row store, which feeds level 0 | `rtl/pmd_ram_1r1w_tile.sv rtl/pmd_ram_1r1w.sv` |
 
 The wrapper itself comes last in `SYNTH_FILES`. To lint a wrapper, give Verilator the
 same files with the package's waivers, and for the row store the macro models and the
@@ -247,8 +256,8 @@ the gate drives a far larger tree.
 | `pmd_re_issue` | whole | `syn/pmd_re_issue_syn.sv` |
 | `pmd_kbest_gate` and `pmd_clock_gate` | whole, together | `syn/pmd_clock_gate_syn.sv` |
 | `pmd_qrd` | by sub-module: one tree level routed clean, the row store routed with a 0.5 ps hold miss | `syn/pmd_qrd_level_syn.sv`, `syn/pmd_qrd_rows_syn.sv` |
-| `pmd_rinv` | by sub-module: the scale routed clean, the back-substitution and filter not run | `syn/pmd_rinv_scale_syn.sv` |
-| `pmd_kbest` | by sub-module: the expander and one sorter engine synthesized, not laid out | `syn/pmd_kbest_expand_syn.sv`, `syn/pmd_kbest_sorter_syn.sv` |
+| `pmd_rinv` | by sub-module: the scale routed clean, the filter's layout not finished, the back substitution synthesized (35,554 cells) and not laid out | `syn/pmd_rinv_scale_syn.sv`, `syn/pmd_rinv_filter_syn.sv`, `syn/pmd_rinv_backsub_syn.sv` |
+| `pmd_kbest` | by sub-module: one sorter engine routed clean, the row store of layer 0 routed with a 4.6 ps hold miss, the expander synthesized and not laid out | `syn/pmd_kbest_sorter_syn.sv`, `syn/pmd_kbest_rows_syn.sv`, `syn/pmd_kbest_expand_syn.sv` |
 | `pmd_ingest`, `pmd_mve`, `pmd_lmmse_llr`, `pmd_list_llr`, `pmd_pack`, `pmd_dma` | not laid out | |
 
 ### Full tops
@@ -368,7 +377,8 @@ ran. Memory is the peak resident size of the largest process.
 | `pmd_re_issue` through `syn/pmd_re_issue_syn.sv` (6,895 cells with 8 macros) | from X, 1 reset cycle, 200 idle cycles, both cell sets | every control output known under both, traces equal | 9 s for both, primitive compile 0.03 GB | `make gate-x GATE_TOP=pmd_re_issue_syn GATE_X_MODELS="flow primitive"` |
 | the same | from X, never reset | 603 unknown control values under both, traces equal, so the run fails as it must | 9 s | `make gate-x GATE_TOP=pmd_re_issue_syn GATE_X_MODELS="flow primitive" GATE_RESET_CYCLES=0` |
 | `pmd_top_hs` with `ABC_AREA=1`, shipped RTL (2,384,250 cells of 69 types with 71 macros) | from X, 1 reset cycle, 200 idle cycles, an APB read and an APB write, primitive netlist | every control output known for the 214 cycles after reset | 5 min 19 s: rewrite 73 s, compile 140 s and 6.8 GB, run 104 s and 1.8 GB | `make gate-x GATE_TOP=pmd_top_hs` after `make synth SYNTH_TOP=pmd_top_hs ABC_AREA=1` |
-| the same, built as block libraries | `test_top_hs[lmmse_then_kbest16]` in Verilator | passed: 4 frames bit-exact, detectors LMMSE, LMMSE, K-best, K-best, registers and completion records equal | 50 min 13 s with 34 of its libraries reused from a run on an earlier netlist, 1.90 GB (the `pmd_mve` block) | `make gate GATE_TOP=pmd_top_hs GATE_JOBS=7 GATE_CELLS_AT_ONCE=200000` |
+| `pmd_top_cpe` with `ABC_AREA=1`, shipped RTL (3,820,338 cells of 71 types with 188 macros) | from X, 1 reset cycle, 200 idle cycles, an APB read and an APB write, primitive netlist | **failed**: every control output known through the idle cycles, but STATUS read `000000X0` (bit 6, the top bit of the slots in use) and `irq` was unknown in the 7 cycles after IRQ_ENABLE was written (known issue 17) | 20 min: rewrite 150 s, compile 875 s and 11.2 GB, run 172 s and 3.0 GB | `make gate-x GATE_TOP=pmd_top_cpe` after `make synth SYNTH_TOP=pmd_top_cpe ABC_AREA=1 CORNERS=WC` |
+| the handset netlist, built as block libraries | `test_top_hs[lmmse_then_kbest16]` in Verilator | passed: 4 frames bit-exact, detectors LMMSE, LMMSE, K-best, K-best, registers and completion records equal | 50 min 13 s with 34 of its libraries reused from a run on an earlier netlist, 1.90 GB (the `pmd_mve` block) | `make gate GATE_TOP=pmd_top_hs GATE_JOBS=7 GATE_CELLS_AT_ONCE=200000` |
 | a copy of the same with one cell of the LLR output changed (`AO21x1` to `OA21x2` at `llr_tdata[59]`), a deliberate test fault | the same | failed as it must: 4 frames differ | 5 min 17 s, 0.57 GB | the same, with `GATE_NETLIST` naming the copy |
 | `pmd_dma` through `syn/pmd_dma_syn.sv`, built as 4 block libraries | the 17 DMA cases | 17 passed | 14 min 24 s, 0.40 GB | `PMD_GATE_BLOCKS=1 make gate GATE_TOP=pmd_dma_syn GATE_JOBS=2` |
 
@@ -384,10 +394,10 @@ make synth SYNTH_TOP=pmd_dma_syn SYNTH_FILES="rtl/pmd_pkg.sv $(ls rtl/pmd_*_if.s
   rtl/pmd_axi_write_port.sv rtl/pmd_axi_read_port.sv syn/pmd_dma_syn.sv"
 ```
 
-The CPE top was not synthesized on the shipped RTL (known issue 1), so its DMA is run
-through the wrapper. Once that netlist exists, `make gate GATE_TOP=pmd_top_cpe` runs
-`test_top_cpe[lmmse_then_kbest16]` on it, built as block libraries. That case has run at
-RTL only. With the flow's table-primitive flop models, the Verilator build of
+`make gate GATE_TOP=pmd_top_cpe` runs `test_top_cpe[lmmse_then_kbest16]` on the CPE
+netlist, built as block libraries. That case has run at RTL only, because the CPE netlist
+came too late for a block build of its 3.8 million cells, so the CPE's gate-level test is
+the DMA through its wrapper. With the flow's table-primitive flop models, the Verilator build of
 the DMA netlist took 27 minutes, needed 1.35 GB and wrote 68 MB of C++, and the write
 engine stopped after its first burst (verification document, Gate-level runs).
 
@@ -420,28 +430,36 @@ The test suite passes with these items open. Each has its reason.
    CORNERS=BC`). Neither top has been placed (known issues 2 and 15).
 2. Layout: `pmd_select`, the register file with the job queue, one RAM wrapper on four
    macros, `pmd_re_issue` with the eight macros of its RE buffer, the K-best clock gate,
-   one QRD tree level, the QRD row store and the R inversion's scale have been laid out
-   (see the layout table). The RE issue is the only unit with macros and logic together
-   that has been routed whole. `pmd_qrd`, `pmd_kbest`, `pmd_mve`, `pmd_pack`,
-   `pmd_lmmse_llr`, `pmd_rinv`, `pmd_ingest`, `pmd_list_llr` and the CPE's `pmd_dma` and
-   `pmd_select` have not been laid out whole, the K-best expander and sorter engine have
-   been synthesized through their wrappers but not laid out, and the gate-level
-   simulation of a routed netlist has not been run. The QRD row store
-   (`syn/pmd_qrd_rows_syn.sv`, CPE size) misses hold by 0.5 ps at the fast corner, at
-   one macro write-data pin, after two attempts. Its earlier runs stopped in clock-tree
-   synthesis because the constraints timed every port from the ideal clock while the
-   input flops sat behind 222 to 301 ps (slow corner) and 135 to 198 ps (fast corner) of
-   clock tree. The ports are now timed from the clock pin of one register of the block.
-   The macros need 50 ps of hold, and the tree reaches them after the flops that write
-   them, so the repair adds 827 hold buffers on estimated parasitics and one pin ends
-   0.5 ps short after routing. With a 5 ps repair margin (`HOLD_SLACK_MARGIN=5`) the
-   repair stopped at the flow's buffer limit after 847 buffers. Clocking the macros
-   ahead of the registers (`-delay_buffer_derate 0` through `CTS_ARGS`) has not been
-   tried. The register that the ports are timed from is the first that the tool lists,
-   so the port model is off by up to the block's own skew (44 and 37 ps in the row
-   store), and no clock uncertainty is set. The runs of the register file with the job queue
-   and of the QRD tree level were timed with the ports against the clock port and have
-   not been rerun.
+   one QRD tree level, the QRD row store, the R inversion's scale, one K-best sorter
+   engine and the K-best row store of layer 0 have been laid out (see the layout table).
+   The RE issue is the only unit with macros and logic together that has been routed
+   whole. `pmd_qrd`, `pmd_kbest`, `pmd_mve`, `pmd_pack`, `pmd_lmmse_llr`, `pmd_rinv`,
+   `pmd_ingest`, `pmd_list_llr` and the CPE's `pmd_dma` and `pmd_select` have not been
+   laid out whole. The K-best expander and the R inversion's back substitution have been
+   synthesized through their wrappers but not laid out, the R inversion's filter was still
+   in detailed routing when these results were written, and the gate-level simulation of a
+   routed netlist has not been run. The wrappers put a flop where the neighbouring logic
+   drives a unit, so paths through that logic are not laid out: the K-best row store's
+   write data, which in the design includes a 16 x 16 pivot square with no register after
+   it, and the level logic in front of the expander. Two row stores miss hold at the fast
+   corner at a macro pin. The K-best row store of layer 0 misses by 4.6 ps at a read
+   enable, after one attempt (a second with a 10 ps repair margin, `HOLD_SLACK_MARGIN=10`,
+   has not run). The QRD row store (`syn/pmd_qrd_rows_syn.sv`, CPE size) misses by 0.5 ps
+   at one write-data pin, after two attempts. Its earlier runs stopped in clock-tree
+   synthesis because the constraints timed every port from the ideal clock while the input
+   flops sat behind 222 to 301 ps (slow corner) and 135 to 198 ps (fast corner) of clock
+   tree. The ports are now timed from the clock pin of one register of the block. The
+   macros need 50 ps of hold, and the tree reaches them after the flops that drive them,
+   so the repair adds hold buffers on estimated parasitics (827 in the QRD row store), the
+   last time after global routing, and a pin can end a few ps short after detailed routing
+   moves the clock arrivals. With a 5 ps repair margin (`HOLD_SLACK_MARGIN=5`) the QRD row
+   store's repair stopped at the flow's buffer limit after 847 buffers. Clocking the
+   macros ahead of the registers (`-delay_buffer_derate 0` through `CTS_ARGS`) has not
+   been tried. The register that the ports are timed from is the first that the tool
+   lists, so the port model is off by up to the block's own skew (44 and 37 ps in the QRD
+   row store), and no clock uncertainty is set. The runs of the register file with the job
+   queue and of the QRD tree level were timed with the ports against the clock port and
+   have not been rerun.
 3. Arrays above 4,096 bits are on the ASAP7 fakeregfile macros, but the
    packer's group fields, the RE issue's context copy and the narrower K-best row stores
    stay in flops because each is 4,096 bits or fewer (see Storage in the
@@ -575,9 +593,14 @@ The test suite passes with these items open. Each has its reason.
     so `make gate` builds it as 82 block libraries, one per kept module of 10,000 cells or
     more, and the nets between blocks pass through the libraries' DPI wrappers rather than
     being simulated as wires. The run took 50 minutes with 34 libraries reused from an
-    earlier netlist, and a build from scratch has not been timed. Neither run has a
-    routed netlist or delays.
-    The CPE top has not been synthesized for these runs (known issue 1).
+    earlier netlist, and a build from scratch has not been timed. Neither run has a routed
+    netlist or delays. The CPE netlist fails `make gate-x`: after one reset edge and 200
+    idle cycles, bit 2 of the job queue's slot count (`ctrl.slots_used`) and of its
+    completion level (`ctrl.completion_level`) are unknown, so STATUS reads an unknown
+    slot count and `irq` is unknown once IRQ_ENABLE is written. Bits 1 and 0 are known,
+    and the handset, whose job queue has no DMA logic, passes. The control state behind
+    these bits has not been found, and no RTL has been changed for it. `make gate` has not
+    been run on the CPE netlist.
 18. The K-best clock gate opens for a K-best group at the R inversion's input, 75 to 78
     cycles in the handset and 273 to 280 in the CPE before the group's parameter
     broadcast, so the gated domain is clocked with nothing to do for that time (design
