@@ -1438,6 +1438,11 @@ output that it checks, in every cycle, to ``trace.txt`` in the run folder.
                      ``irq``, and the read data of STATUS. 200 idle cycles, then a read of
                      STATUS and a write of IRQ_ENABLE, then 8 cycles. The trace also holds
                      ``prdata`` and the LLR stream's data, last and user bits.
+``pmd_top_cpe``      ``pready``, ``pslverr``, every AXI valid and ready (``awvalid``,
+                     ``wvalid``, ``bready``, ``arvalid``, ``rready``), ``irq``, and the read
+                     data of STATUS. The same traffic as the handset, with every AXI ready
+                     held high and no response offered. The run on the shipped RTL fails
+                     (README, known issue 17).
 ``pmd_dma_syn``      Every AXI valid and ready, ``ring_halt``, ``ring_busy``,
                      ``ring_submit_valid``, ``flush_busy``, ``ch_tvalid``, ``re_tvalid``,
                      ``llr_tready``, ``retired_valid``, ``fault_valid``. 200 idle cycles.
