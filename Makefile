@@ -495,7 +495,7 @@ gate-x:
 	      ;;
 	  esac
 	  # Drop the notes on the flow's specify blocks, which Icarus does not run without -gspecify
-	  run $(GATE_TIME) iverilog -g2012 -o "$$work/$$models/sim.vvp" -s $(GATE_TOP)_x_tb rtl/pmd_pkg.sv \
+	  run $(GATE_TIME) iverilog -g2012 -Idv/tests/gate -o "$$work/$$models/sim.vvp" -s $(GATE_TOP)_x_tb rtl/pmd_pkg.sv \
 	    "$${sources[@]}" -f $(MACRO_LIST) "$$bench" 2>&1 | { grep -v "sorry: ifnone" || true; }
 	  [[ -f "$$work/$$models/sim.vvp" ]] || { echo "gate-x: FAIL, the $$models compile wrote no simulation"; exit 1; }
 	  run $(GATE_TIME) vvp -n "$$work/$$models/sim.vvp" +reset_cycles=$(GATE_RESET_CYCLES) \
