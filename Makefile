@@ -283,16 +283,17 @@ formal:
 	# Read every task's status and time
 	failed=()
 	for task in "$${ordered[@]}"; do
-	  folder=$(FORMAL_WORK)/$${task/./_}
+	  name=$${task/./_}
+	  folder=$(FORMAL_WORK)/$$name
 	  if [[ ! -f "$$folder/status" ]]; then
-	    echo "formal: $${task/./_} FAIL, no status written"
-	    failed+=("$${task/./_}")
+	    echo "formal: $$name FAIL, no status written"
+	    failed+=("$$name")
 	    continue
 	  fi
 	  result=$$(cut -d' ' -f1 "$$folder/status")
 	  elapsed=$$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\)).*/\1/p' "$$folder/logfile.txt" | tail -n 1)
-	  echo "formal: $${task/./_} $$result $${elapsed:-?} s"
-	  [[ "$$result" == PASS ]] || failed+=("$${task/./_}")
+	  echo "formal: $$name $$result $${elapsed:-?} s"
+	  [[ "$$result" == PASS ]] || failed+=("$$name")
 	done
 	echo "formal: $$((SECONDS - started)) s in all"
 	if (( $${#failed[@]} )); then
