@@ -256,7 +256,7 @@ the gate drives a far larger tree.
 | `pmd_re_issue` | whole | `syn/pmd_re_issue_syn.sv` |
 | `pmd_kbest_gate` and `pmd_clock_gate` | whole, together | `syn/pmd_clock_gate_syn.sv` |
 | `pmd_qrd` | by sub-module: one tree level routed clean, the row store routed with a 0.5 ps hold miss | `syn/pmd_qrd_level_syn.sv`, `syn/pmd_qrd_rows_syn.sv` |
-| `pmd_rinv` | by sub-module: the scale routed clean, the filter's layout not finished, the back substitution synthesized (35,554 cells) and not laid out | `syn/pmd_rinv_scale_syn.sv`, `syn/pmd_rinv_filter_syn.sv`, `syn/pmd_rinv_backsub_syn.sv` |
+| `pmd_rinv` | by sub-module: the scale routed clean, the filter's layout stopped unfinished, the back substitution synthesized (35,554 cells) and not laid out | `syn/pmd_rinv_scale_syn.sv`, `syn/pmd_rinv_filter_syn.sv`, `syn/pmd_rinv_backsub_syn.sv` |
 | `pmd_kbest` | by sub-module: one sorter engine routed clean, the row store of layer 0 routed with a 4.6 ps hold miss, the expander synthesized and not laid out | `syn/pmd_kbest_sorter_syn.sv`, `syn/pmd_kbest_rows_syn.sv`, `syn/pmd_kbest_expand_syn.sv` |
 | `pmd_ingest`, `pmd_mve`, `pmd_lmmse_llr`, `pmd_list_llr`, `pmd_pack`, `pmd_dma` | not laid out | |
 
@@ -436,30 +436,30 @@ The test suite passes with these items open. Each has its reason.
    whole. `pmd_qrd`, `pmd_kbest`, `pmd_mve`, `pmd_pack`, `pmd_lmmse_llr`, `pmd_rinv`,
    `pmd_ingest`, `pmd_list_llr` and the CPE's `pmd_dma` and `pmd_select` have not been
    laid out whole. The K-best expander and the R inversion's back substitution have been
-   synthesized through their wrappers but not laid out, the R inversion's filter was still
-   in detailed routing when these results were written, and the gate-level simulation of a
-   routed netlist has not been run. The wrappers put a flop where the neighbouring logic
-   drives a unit, so paths through that logic are not laid out: the K-best row store's
-   write data, which in the design includes a 16 x 16 pivot square with no register after
-   it, and the level logic in front of the expander. Two row stores miss hold at the fast
-   corner at a macro pin. The K-best row store of layer 0 misses by 4.6 ps at a read
-   enable, after one attempt (a second with a 10 ps repair margin, `HOLD_SLACK_MARGIN=10`,
-   has not run). The QRD row store (`syn/pmd_qrd_rows_syn.sv`, CPE size) misses by 0.5 ps
-   at one write-data pin, after two attempts. Its earlier runs stopped in clock-tree
-   synthesis because the constraints timed every port from the ideal clock while the input
-   flops sat behind 222 to 301 ps (slow corner) and 135 to 198 ps (fast corner) of clock
-   tree. The ports are now timed from the clock pin of one register of the block. The
-   macros need 50 ps of hold, and the tree reaches them after the flops that drive them,
-   so the repair adds hold buffers on estimated parasitics (827 in the QRD row store), the
-   last time after global routing, and a pin can end a few ps short after detailed routing
-   moves the clock arrivals. With a 5 ps repair margin (`HOLD_SLACK_MARGIN=5`) the QRD row
-   store's repair stopped at the flow's buffer limit after 847 buffers. Clocking the
-   macros ahead of the registers (`-delay_buffer_derate 0` through `CTS_ARGS`) has not
-   been tried. The register that the ports are timed from is the first that the tool
-   lists, so the port model is off by up to the block's own skew (44 and 37 ps in the QRD
-   row store), and no clock uncertainty is set. The runs of the register file with the job
-   queue and of the QRD tree level were timed with the ports against the clock port and
-   have not been rerun.
+   synthesized through their wrappers but not laid out, the R inversion's filter layout
+   was stopped in detailed routing to free memory and has no result, and the gate-level
+   simulation of a routed netlist has not been run. The wrappers put a flop where the
+   neighbouring logic drives a unit, so paths through that logic are not laid out: the
+   K-best row store's write data, which in the design includes a 16 x 16 pivot square with
+   no register after it, and the level logic in front of the expander. Two row stores miss
+   hold at the fast corner at a macro pin. The K-best row store of layer 0 misses by 4.6
+   ps at a read enable, after one attempt (a second with a 10 ps repair margin,
+   `HOLD_SLACK_MARGIN=10`, has not run). The QRD row store (`syn/pmd_qrd_rows_syn.sv`, CPE
+   size) misses by 0.5 ps at one write-data pin, after two attempts. Its earlier runs
+   stopped in clock-tree synthesis because the constraints timed every port from the ideal
+   clock while the input flops sat behind 222 to 301 ps (slow corner) and 135 to 198 ps
+   (fast corner) of clock tree. The ports are now timed from the clock pin of one register
+   of the block. The macros need 50 ps of hold, and the tree reaches them after the flops
+   that drive them, so the repair adds hold buffers on estimated parasitics (827 in the
+   QRD row store), the last time after global routing, and a pin can end a few ps short
+   after detailed routing moves the clock arrivals. With a 5 ps repair margin
+   (`HOLD_SLACK_MARGIN=5`) the QRD row store's repair stopped at the flow's buffer limit
+   after 847 buffers. Clocking the macros ahead of the registers (`-delay_buffer_derate 0`
+   through `CTS_ARGS`) has not been tried. The register that the ports are timed from is
+   the first that the tool lists, so the port model is off by up to the block's own skew
+   (44 and 37 ps in the QRD row store), and no clock uncertainty is set. The runs of the
+   register file with the job queue and of the QRD tree level were timed with the ports
+   against the clock port and have not been rerun.
 3. Arrays above 4,096 bits are on the ASAP7 fakeregfile macros, but the
    packer's group fields, the RE issue's context copy and the narrower K-best row stores
    stay in flops because each is 4,096 bits or fewer (see Storage in the
