@@ -1117,23 +1117,23 @@ and prints the log of each background step once it has waited for it, lint and e
 after the coverage step and the proofs at the end. Every step prints the seconds since the
 start of the run.
 
-The last run passed in 1,951 s (32 minutes 31 seconds) against the 30 minutes aimed at,
+The last run passed in 1,313 s (21 minutes 53 seconds) against the 30 minutes aimed at,
 on a clean clone with an empty HOME and an empty compiler cache, on the 8-core machine
-while two layouts and a gate-level compile of the CPE netlist ran beside it. The run
-before it, on a quiet machine and with 386 tests, took 1,485 s.
+with little else running. The run before it took 1,951 s while two layouts and a
+gate-level compile ran beside it.
 
 ==================================== ======== ==========================================
 Step                                 Time     Result
 ==================================== ======== ==========================================
-Packages and tool check              11 s
-``make lint``, in the background     106 s    PASS
-``make elab``, in the background     261 s    PASS
-``make coverage`` (6 test jobs)      1,050 s  411 passed and 2 known issues (XFAIL),
+Packages and tool check              4 s
+``make lint``, in the background     79 s     PASS
+``make elab``, in the background     162 s    PASS
+``make coverage`` (6 test jobs)      772 s    411 passed and 2 known issues (XFAIL),
                                               91.9 % lines, 92.2 % branches, 153 of 153
                                               required cover points. The build pass took
-                                              725 s and the test pass 312 s
-``make mutants``                     878 s    31 killed, 6 proved, 1 waived
-``make formal``, in the background   661 s    21 tasks PASS, done during the coverage step
+                                              484 s and the test pass 275 s
+``make mutants``                     537 s    31 killed, 6 proved, 1 waived
+``make formal``, in the background   402 s    21 tasks PASS, done during the coverage step
 ==================================== ======== ==========================================
 
 An earlier run, before the builds were shared, took 44 minutes 27 seconds, 1,652 s of it in ``make
