@@ -15,6 +15,8 @@ export SDC_FILE = $(PMD_SYN_DIR)/constraints.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=
+# Flops: a synchronous reset stays one cell at the D pin (see the file)
+export DFF_MAP_FILE = $(PMD_SYN_DIR)/pmd_dff_map.v
 
 # Keep the units as modules, so synth_stat.txt gives each unit's cells and area
 export SYNTH_HIERARCHICAL ?= 1

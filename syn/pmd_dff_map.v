@@ -1,0 +1,114 @@
+// Flop mapping of make synth and make pnr, read by the OpenROAD flow as its
+// DFF_MAP_FILE
+//
+// By default the flow turns a synchronous reset into logic in front of the
+// flop, and ABC may merge that logic with the flop's own feedback, for
+// example into a multiplexer selected by the flop's output. Both inputs of
+// such a multiplexer are 0 in reset, so the hardware resets, but a simulation
+// from X sees an unknown select and the flop stays X for as long as reset is
+// held. The rules below keep the reset in one cell at the D pin, after the
+// rest of the flop's logic, where ABC does not see it: an AND2 for a reset to
+// 0 and an OR2 for a reset to 1. The flow's dfflegalize reduces every other
+// flop to these types; an enable becomes a multiplexer in front of the reset
+// cell, and a reset that acts only while enabled becomes a reset term ANDed
+// with the enable.
+
+module $_DFF_P_ (
+    input  D,
+    input  C,
+    output Q
+);
+  DFFHQx4_ASAP7_75t_R _TECHMAP_REPLACE_ (
+      .CLK(C),
+      .D  (D),
+      .Q  (Q)
+  );
+endmodule
+
+// Reset to 0 while R is low
+module $_SDFF_PN0_ (
+    input  D,
+    input  C,
+    input  R,
+    output Q
+);
+  wire reset_d;
+  AND2x2_ASAP7_75t_R reset_gate (
+      .A(D),
+      .B(R),
+      .Y(reset_d)
+  );
+  DFFHQx4_ASAP7_75t_R _TECHMAP_REPLACE_ (
+      .CLK(C),
+      .D  (reset_d),
+      .Q  (Q)
+  );
+endmodule
+
+// Reset to 0 while R is high
+module $_SDFF_PP0_ (
+    input  D,
+    input  C,
+    input  R,
+    output Q
+);
+  wire reset_d, run;
+  \$_NOT_ reset_invert (
+      .A(R),
+      .Y(run)
+  );
+  AND2x2_ASAP7_75t_R reset_gate (
+      .A(D),
+      .B(run),
+      .Y(reset_d)
+  );
+  DFFHQx4_ASAP7_75t_R _TECHMAP_REPLACE_ (
+      .CLK(C),
+      .D  (reset_d),
+      .Q  (Q)
+  );
+endmodule
+
+// Reset to 1 while R is low
+module $_SDFF_PN1_ (
+    input  D,
+    input  C,
+    input  R,
+    output Q
+);
+  wire reset_d, reset;
+  \$_NOT_ reset_invert (
+      .A(R),
+      .Y(reset)
+  );
+  OR2x2_ASAP7_75t_R reset_gate (
+      .A(D),
+      .B(reset),
+      .Y(reset_d)
+  );
+  DFFHQx4_ASAP7_75t_R _TECHMAP_REPLACE_ (
+      .CLK(C),
+      .D  (reset_d),
+      .Q  (Q)
+  );
+endmodule
+
+// Reset to 1 while R is high
+module $_SDFF_PP1_ (
+    input  D,
+    input  C,
+    input  R,
+    output Q
+);
+  wire reset_d;
+  OR2x2_ASAP7_75t_R reset_gate (
+      .A(D),
+      .B(R),
+      .Y(reset_d)
+  );
+  DFFHQx4_ASAP7_75t_R _TECHMAP_REPLACE_ (
+      .CLK(C),
+      .D  (reset_d),
+      .Q  (Q)
+  );
+endmodule
