@@ -258,10 +258,14 @@ Neither the checker nor the monitor judges an edge at time zero. A unit bench ev
 design once at time zero, before it starts its clock, and Verilator can take a random clock
 of 1 as a rising edge there. That edge is then the first reset edge, and a bound module
 cannot show whether a RAM took it, because the design and a bound module can disagree on
-whether that edge happened. A unit bench whose clock starts at 1 has its first falling edge at
-time zero, so the monitor counts one reset edge fewer. In the matrix-vector engine bench 6
-of those 11 runs used a port in reset, against 8 of the other 9, which fits a first reset
-edge at time zero in some of them.
+whether that edge happened. In these runs a unit bench whose clock started at 1 had its
+first falling edge at time zero, and where it counted its reset cycles from that edge, the
+monitor counted one reset edge fewer. In the matrix-vector engine bench 6 of those 11 runs
+used a port in reset, against 8 of the other 9, which fits a first reset edge at time zero
+in some of them. The list LLR, LMMSE LLR, matrix-vector engine, clock gate, K-best and
+ingest benches now wait for a rising edge in reset before they count their reset cycles or
+sample an output, as the QRD and DMA read benches do, and their rows of the table have not
+been run again since.
 
 ======================= ====================================================================
 Test                    Stimulus and checks

@@ -49,6 +49,10 @@ async def _reset(dut):
     dut.enable.value = 0
     dut.force_enable.value = 1
     Clock(dut.clk, PERIOD_NS, unit="ns").start(start_high=False)
+
+    # Count the reset cycles from a rising edge, because a clock that starts at 1 falls
+    # at time zero, before any edge has reset the flops
+    await RisingEdge(dut.clk)
     for _ in range(4):
         await FallingEdge(dut.clk)
     dut.rst_n.value = 1

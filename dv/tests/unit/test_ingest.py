@@ -508,8 +508,6 @@ class Bench:
     def sample(self):
         dut = self.dut
         if self.in_reset:
-            if self.cycle == 0:
-                return
             for name in ("ch_tready", "re_tready", "job_start_ready"):
                 assert int(getattr(dut, name).value) == 0, f"{name} high in reset"
             return
@@ -726,6 +724,10 @@ class Bench:
         self.idle_inputs()
         self.dut.rst_n.value = 0
         Clock(self.dut.clk, PERIOD_NS, unit="ns").start(start_high=False)
+
+        # Sample the outputs only after a rising edge in reset, because a clock that starts
+        # at 1 falls at time zero, before any edge has reset the flops
+        await RisingEdge(self.dut.clk)
         for _ in range(5):
             await self.step()
 

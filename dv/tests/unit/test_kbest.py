@@ -239,6 +239,10 @@ class Bench:
         self.expected.clear()
         self.slots.clear()
         self.header_time.clear()
+
+        # Count the reset cycles from a rising edge, because a clock that starts at 1 falls
+        # at time zero, before any edge has reset the flops
+        await RisingEdge(self.dut.clk)
         for _ in range(cycles):
             await self.step()
         self.dut.rst_n.value = 1

@@ -135,6 +135,10 @@ class Bench:
         dut.rst_n.value = 0
         Clock(dut.clk, 10, unit="ns").start(start_high=False)
         cocotb.start_soon(self.monitor())
+
+        # Count the reset cycles from a rising edge, because a clock that starts at 1 falls
+        # at time zero, before any edge has reset the flops
+        await RisingEdge(dut.clk)
         for _ in range(4):
             await self.step()
         dut.rst_n.value = 1

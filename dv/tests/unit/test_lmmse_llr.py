@@ -142,6 +142,10 @@ class Bench:
     async def reset(self, cycles):
         self.dut.rst_n.value = 0
         self.expected.clear()
+
+        # Count the reset cycles from a rising edge, because a clock that starts at 1 falls
+        # at time zero, before any edge has reset the flops
+        await RisingEdge(self.dut.clk)
         for _ in range(cycles):
             await FallingEdge(self.dut.clk)
         self.dut.rst_n.value = 1

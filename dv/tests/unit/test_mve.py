@@ -9,7 +9,7 @@ import numpy as np
 import pytest
 from cocotb.clock import Clock
 from cocotb.handle import Deposit
-from cocotb.triggers import FallingEdge, ReadOnly
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 import pmd_sim
 from pmd_reset import check_reset_held
@@ -117,6 +117,10 @@ class Bench:
         dut.rst_n.value = 0
         dut.re_valid.value = 0
         dut.param_valid.value = 0
+
+        # Count the reset cycles from a rising edge, because a clock that starts at 1 falls
+        # at time zero, before any edge has reset the flops
+        await RisingEdge(dut.clk)
         for _ in range(cycles):
             await FallingEdge(dut.clk)
         dut.rst_n.value = 1

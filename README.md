@@ -605,10 +605,3 @@ The test suite passes with these items open. Each has its reason.
     cycles in the handset and 273 to 280 in the CPE before the group's parameter
     broadcast, so the gated domain is clocked with nothing to do for that time (design
     review finding AR7). Its power has not been estimated.
-19. The reset loops of `test_list_llr`, `test_lmmse_llr`, `test_mve`, `test_clock_gate`
-    and `test_kbest`, and the output sampling of `test_ingest`, check the outputs from the
-    first falling clock edge, before a rising edge has reset the flops. Where the random
-    start value of the clock is 1, that edge comes first, and they can fail on power-up
-    values, as `test_qrd` and `test_dma_read` did before they were changed to wait for a
-    rising edge. These benches passed at seeds 1 to 20 in the reset-monitor sweep of the
-    verification document, and CI runs each at its fixed seed.
