@@ -39,7 +39,11 @@ class EdgeMonitor:
         wrong = []
         for trigger in ("RisingEdge", "FallingEdge"):
             clk_times = set(self.edges[("clk", trigger)])
-            wrong += [(trigger, time) for time in self.edges[("gated_clk", trigger)] if time not in clk_times]
+
+            # Skip time zero, where the gated clock settles from its power-up value
+            # before the clock starts
+            gated_times = [time for time in self.edges[("gated_clk", trigger)] if time > 0]
+            wrong += [(trigger, time) for time in gated_times if time not in clk_times]
         return wrong
 
 
