@@ -566,6 +566,27 @@ ended 0.5 ps short at one macro pin at the fast corner. A repair margin of 5 ps
 stops at the flow's buffer limit after 847 buffers, so ``syn/config.mk`` keeps the flow's
 margin of zero (see Known issues in the README).
 
+Flop mapping
+~~~~~~~~~~~~
+
+ASAP7 has no flop with a synchronous reset, so every reset flop is a plain flop
+(DFFHQx4) with a gate in front of it. The flow's own mapping hands that gate to ABC with
+the rest of the flop's input logic, and ABC may merge the two into one function. In the
+CPE netlist it turned the wrap bit of the job queue's release pointer into a multiplexer
+selected by the bit itself, with 0 on both inputs in reset. The hardware resets, but a
+simulation started from X sees an unknown select and keeps the bit unknown for as long as
+reset is held, so the CPE's reset-from-X run read an unknown slot count.
+
+``syn/pmd_dff_map.v`` replaces the flow's flop mapping (``DFF_MAP_FILE`` in
+``syn/config.mk``). The flow first reduces every flop to a plain flop or a flop with a
+synchronous reset, and an enable becomes a multiplexer in front of the reset. The map
+then builds each reset flop with an AND2x2 (reset to 0) or an OR2x2 (reset to 1) at its D
+pin, after all other logic. ABC does not restructure a mapped cell, so the reset reaches
+every reset flop through one gate, and a flop that starts from X takes its reset value at
+the first reset edge. Yosys also takes other clear conditions as a synchronous reset
+(``if (clear) count <= '0``), and those flops get the same gate. The cost is one gate on
+the D path of each such flop.
+
 Area by unit
 ------------
 

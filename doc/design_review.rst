@@ -376,6 +376,7 @@ step by step, and from timing one clock-tree snapshot under each port model.
        registers are on the same tree (Port constraints in the microarchitecture
        document). A virtual clock with a fixed latency was rejected, because one figure
        cannot follow both corners.
-     - ``make pnr SYNTH_TOP=pmd_qrd_rows_syn`` (routed, one macro pin 0.5 ps short of
-       hold at the fast corner, README known issue 2); ``make pnr
+     - ``make pnr SYNTH_TOP=pmd_ram_1r1w_syn SYNTH_PARAMS="DEPTH 32 WIDTH 579"
+       SYNTH_NAME=pmd_qrd_rows`` (routed, one macro pin 5.9 ps short of hold at the fast
+       corner, README known issue 2); ``make pnr
        SYNTH_TOP=pmd_clock_gate_syn``; ``make pnr SYNTH_TOP=pmd_ram_1r1w``

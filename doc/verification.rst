@@ -1452,6 +1452,11 @@ output that it checks, in every cycle, to ``trace.txt`` in the run folder.
                      ``llr_tready``, ``retired_valid``, ``fault_valid``. 200 idle cycles.
 ``pmd_re_issue_syn`` ``re_valid``, ``abort_issue_end_valid``, ``rebuf_read_pointer``. 200
                      idle cycles.
+``pmd_job_queue_tb`` ``pready``, ``pslverr``, ``irq``, ``start_valid``, every bit of
+                     ``pending_valid``, ``job_abort_valid``, ``fault_valid``,
+                     ``completion_push``, and the read data of STATUS. The same traffic as
+                     the handset top. The netlist is of the register file and job queue
+                     test top, with ``SYNTH_PARAMS="CPE 1"`` for the CPE's job queue.
 ==================== ====================================================================
 
 Cell models

@@ -162,7 +162,10 @@ delays are timed from the clock pin of one register of the block (Port constrain
 microarchitecture document). The rows of `pmd_regs` with `pmd_job_queue` and of the QRD tree
 level were run before that change, with the ports timed from the clock port, and have
 not been rerun. The `pmd_select` and `pmd_re_issue` rows were rerun with it, 52 and 81
-minutes with three flow threads, 5.4 and 6.2 GB.
+minutes with three flow threads, 5.4 and 6.2 GB. Synthesis now maps flops through
+`syn/pmd_dff_map.v` (Flop mapping in the microarchitecture document). The two row-store
+rows were run with it, and the other rows with the flow's own flop mapping, which put
+each synchronous reset into the logic in front of its flop.
 
 | Unit | Cells | Router DRC | Setup slack slow / fast | Hold slack slow / fast | Command |
 | --- | --- | --- | --- | --- | --- |
@@ -172,9 +175,9 @@ minutes with three flow threads, 5.4 and 6.2 GB.
 | `pmd_re_issue` (handset), RE buffer on eight fakeregfile 128x64 | 7,875 (10,411 placed) and 8 macros | 0, no unrouted net | +833.0 / +1,262.1 ps | +58.0 / +26.2 ps | `make pnr SYNTH_TOP=pmd_re_issue_syn CORE_UTILIZATION=20` |
 | K-best clock gate, `pmd_kbest_gate` and `pmd_clock_gate`, with the enable from a flop | 262 | 0, no unrouted net | +1,511.6 / +1,586.0 ps | +53.3 / +26.5 ps | `make pnr SYNTH_TOP=pmd_clock_gate_syn SYNTH_FILES="rtl/pmd_pkg.sv rtl/pmd_grp_info_if.sv rtl/pmd_kbest_gate.sv rtl/pmd_clock_gate.sv syn/pmd_clock_gate_syn.sv"` |
 | QRD tree level (handset), first level of a column step | 14,727 | 0, no unrouted net | +813.0 / +1,480.8 ps | +43.8 / +25.6 ps | `make pnr SYNTH_TOP=pmd_qrd_level_syn CORE_UTILIZATION=30 SYNTH_FILES="rtl/pmd_pkg.sv rtl/pmd_cordic.sv rtl/pmd_qrd_level.sv syn/pmd_qrd_level_syn.sv"` |
-| QRD row store (CPE), 32 x 579 on 13 fakeregfile 32x46 | 1,199 and 13 macros | 0, no unrouted net | +1,487.3 / +1,579.5 ps | +57.0 / **-0.5 ps**, a miss (known issue 2) | `make pnr SYNTH_TOP=pmd_qrd_rows_syn CORE_UTILIZATION=30 SYNTH_FILES="rtl/pmd_pkg.sv rtl/pmd_ram_1r1w_tile.sv rtl/pmd_ram_1r1w.sv syn/pmd_qrd_rows_syn.sv"` |
+| QRD row store (CPE), 32 x 579 on 13 fakeregfile 32x46 | 1,199 and 13 macros | 0, no unrouted net | +1,495.0 / +1,575.4 ps | +53.8 / **-5.9 ps**, a miss (known issue 2) | `make pnr SYNTH_TOP=pmd_ram_1r1w_syn CORE_UTILIZATION=30 SYNTH_PARAMS="DEPTH 32 WIDTH 579" SYNTH_NAME=pmd_qrd_rows SYNTH_FILES="rtl/pmd_pkg.sv rtl/pmd_ram_1r1w_tile.sv rtl/pmd_ram_1r1w.sv syn/pmd_ram_1r1w_syn.sv"` |
 | K-best sorter engine of the last search level (handset) | 22,691 (23,187 placed) | 0, no unrouted net | +607.3 / +1,512.8 ps | +60.8 / +29.3 ps | `make pnr SYNTH_TOP=pmd_kbest_sorter_syn CORE_UTILIZATION=30 SYNTH_FILES="rtl/pmd_pkg.sv rtl/pmd_kbest_sorter.sv syn/pmd_kbest_sorter_syn.sv"` |
-| K-best row store of layer 0 (handset), 32 x 159 on 4 fakeregfile 32x46 | 341 (1,387 placed) and 4 macros | 0, no unrouted net | +1,503.1 / +1,578.2 ps | +56.5 / **-4.6 ps**, a miss after one attempt (known issue 2) | `make pnr SYNTH_TOP=pmd_kbest_rows_syn CORE_UTILIZATION=30 SYNTH_FILES="rtl/pmd_pkg.sv rtl/pmd_ram_1r1w_tile.sv rtl/pmd_ram_1r1w.sv syn/pmd_kbest_rows_syn.sv"` |
+| K-best row store of layer 0 (handset), 32 x 159 on 4 fakeregfile 32x46, with a 10 ps hold repair margin | 341 and 4 macros | 0, no unrouted net | +1,501.1 / +1,577.3 ps | +54.6 / +3.0 ps | `make pnr SYNTH_TOP=pmd_ram_1r1w_syn CORE_UTILIZATION=30 SYNTH_PARAMS="DEPTH 32 WIDTH 159" SYNTH_NAME=pmd_kbest_rows_hold10 HOLD_SLACK_MARGIN=10 SYNTH_FILES="rtl/pmd_pkg.sv rtl/pmd_ram_1r1w_tile.sv rtl/pmd_ram_1r1w.sv syn/pmd_ram_1r1w_syn.sv"` |
 | LMMSE bias and LLR scale of the R inversion (handset) | 8,501 | 0, no unrouted net | +748.9 / +1,534.3 ps | +58.8 / +27.8 ps | `make pnr SYNTH_TOP=pmd_rinv_scale_syn CORE_UTILIZATION=30 SYNTH_FILES="rtl/pmd_pkg.sv rtl/pmd_rinv_scale.sv syn/pmd_rinv_scale_syn.sv"` |
 
 Each run names the unit's sources and its test wrapper in `SYNTH_FILES`, as the unit's
@@ -215,21 +218,20 @@ the K-best row store 10 minutes and 1.7 GB.
 | --- | --- | --- |
 | `syn/pmd_clock_gate_syn.sv` | K-best clock gate and its enable | `rtl/pmd_grp_info_if.sv rtl/pmd_kbest_gate.sv rtl/pmd_clock_gate.sv` |
 | `syn/pmd_qrd_level_syn.sv` | First tree level of a QRD column step, two pairs on one CORDIC lane | `rtl/pmd_cordic.sv rtl/pmd_qrd_level.sv` |
-| `syn/pmd_qrd_rows_syn.sv` | Row store of a QRD column step | `rtl/pmd_ram_1r1w_tile.sv rtl/pmd_ram_1r1w.sv` |
+| `syn/pmd_ram_1r1w_syn.sv` | A `pmd_ram_1r1w` of `DEPTH` x `WIDTH` written and read from flops: the row store of a QRD column step (`SYNTH_PARAMS="DEPTH 32 WIDTH 579"`) and the K-best row store of layer 0, the largest, which feeds level 0 (`"DEPTH 32 WIDTH 159"`) | `rtl/pmd_ram_1r1w_tile.sv rtl/pmd_ram_1r1w.sv` |
 | `syn/pmd_rinv_scale_syn.sv` | LMMSE bias and LLR scale of the R inversion | `rtl/pmd_rinv_scale.sv` |
 | `syn/pmd_rinv_backsub_syn.sv` | Back substitution of the R inversion | `rtl/pmd_rinv_backsub.sv` |
 | `syn/pmd_rinv_filter_syn.sv` | LMMSE filter generation of the R inversion | `rtl/pmd_rinv_filter.sv` |
 | `syn/pmd_kbest_expand_syn.sv` | Child expansion of level 0, the last level of the K-best search | `rtl/pmd_kbest_expand.sv` |
 | `syn/pmd_kbest_sorter_syn.sv` | One sorter engine of level 0, the level with the longest paths and the widest path | `rtl/pmd_kbest_sorter.sv` |
-| `syn/pmd_kbest_rows_syn.sv` | Row store of layer 0, the largest K-best row store, which feeds level 0 | `rtl/pmd_ram_1r1w_tile.sv rtl/pmd_ram_1r1w.sv` |
 
 The wrapper itself comes last in `SYNTH_FILES`. To lint a wrapper, give Verilator the
 same files with the package's waivers, and for the row store the macro models and the
 include folder `rtl`:
 
 ```
-verilator --lint-only -Wall -Irtl --top-module pmd_qrd_rows_syn rtl/lint_waivers.vlt \
-  rtl/pmd_pkg.sv rtl/pmd_ram_1r1w_tile.sv rtl/pmd_ram_1r1w.sv syn/pmd_qrd_rows_syn.sv \
+verilator --lint-only -Wall -Irtl --top-module pmd_ram_1r1w_syn -GDEPTH=32 -GWIDTH=579 \
+  rtl/lint_waivers.vlt rtl/pmd_pkg.sv rtl/pmd_ram_1r1w_tile.sv rtl/pmd_ram_1r1w.sv syn/pmd_ram_1r1w_syn.sv \
   -f dv/macros/pmd_macros.f
 ```
 
@@ -255,9 +257,9 @@ the gate drives a far larger tree.
 | `pmd_regs` and `pmd_job_queue` | whole, together | `dv/tests/unit/pmd_job_queue_tb.sv` |
 | `pmd_re_issue` | whole | `syn/pmd_re_issue_syn.sv` |
 | `pmd_kbest_gate` and `pmd_clock_gate` | whole, together | `syn/pmd_clock_gate_syn.sv` |
-| `pmd_qrd` | by sub-module: one tree level routed clean, the row store routed with a 0.5 ps hold miss | `syn/pmd_qrd_level_syn.sv`, `syn/pmd_qrd_rows_syn.sv` |
+| `pmd_qrd` | by sub-module: one tree level routed clean, the row store routed with a 5.9 ps hold miss | `syn/pmd_qrd_level_syn.sv`, `syn/pmd_ram_1r1w_syn.sv` |
 | `pmd_rinv` | by sub-module: the scale routed clean, the filter's layout stopped unfinished, the back substitution synthesized (35,554 cells) and not laid out | `syn/pmd_rinv_scale_syn.sv`, `syn/pmd_rinv_filter_syn.sv`, `syn/pmd_rinv_backsub_syn.sv` |
-| `pmd_kbest` | by sub-module: one sorter engine routed clean, the row store of layer 0 routed with a 4.6 ps hold miss, the expander synthesized and not laid out | `syn/pmd_kbest_sorter_syn.sv`, `syn/pmd_kbest_rows_syn.sv`, `syn/pmd_kbest_expand_syn.sv` |
+| `pmd_kbest` | by sub-module: one sorter engine and the row store of layer 0 routed clean, the expander synthesized and not laid out | `syn/pmd_kbest_sorter_syn.sv`, `syn/pmd_ram_1r1w_syn.sv`, `syn/pmd_kbest_expand_syn.sv` |
 | `pmd_ingest`, `pmd_mve`, `pmd_lmmse_llr`, `pmd_list_llr`, `pmd_pack`, `pmd_dma` | not laid out | |
 
 ### Full tops
@@ -441,14 +443,17 @@ The test suite passes with these items open. Each has its reason.
    simulation of a routed netlist has not been run. The wrappers put a flop where the
    neighbouring logic drives a unit, so paths through that logic are not laid out: the
    K-best row store's write data, which in the design includes a 16 x 16 pivot square with
-   no register after it, and the level logic in front of the expander. Two row stores miss
-   hold at the fast corner at a macro pin. The K-best row store of layer 0 misses by 4.6
-   ps at a read enable, after one attempt (a second with a 10 ps repair margin,
-   `HOLD_SLACK_MARGIN=10`, has not run). The QRD row store (`syn/pmd_qrd_rows_syn.sv`, CPE
-   size) misses by 0.5 ps at one write-data pin, after two attempts. Its earlier runs
-   stopped in clock-tree synthesis because the constraints timed every port from the ideal
-   clock while the input flops sat behind 222 to 301 ps (slow corner) and 135 to 198 ps
-   (fast corner) of clock tree. The ports are now timed from the clock pin of one register
+   no register after it, and the level logic in front of the expander. The QRD row store
+   (`syn/pmd_ram_1r1w_syn.sv` at the CPE's 32 x 579) misses hold at the fast corner by
+   5.9 ps at a write-data pin of a macro. It missed by 0.5 ps after two attempts with the
+   flow's own flop mapping, and by 5.9 ps when rerun with the flop map (Flop mapping in
+   the microarchitecture document). With a 10 ps repair margin (`HOLD_SLACK_MARGIN=10`)
+   its repair stopped at the flow's buffer limit after 830 buffers, as it did after 847
+   with 5 ps. The K-best row store of layer 0 missed by 4.6 ps and, with the flop map, by
+   6.9 ps at a macro pin, and it routes clean with the 10 ps margin (+3.0 ps). The QRD
+   row store's earlier runs stopped in clock-tree synthesis because the constraints timed
+   every port from the ideal clock while the input flops sat behind 222 to 301 ps (slow
+   corner) and 135 to 198 ps (fast corner) of clock tree. The ports are now timed from the clock pin of one register
    of the block. The macros need 50 ps of hold, and the tree reaches them after the flops
    that drive them, so the repair adds hold buffers on estimated parasitics (827 in the
    QRD row store), the last time after global routing, and a pin can end a few ps short
