@@ -163,17 +163,18 @@ microarchitecture document). The rows of `pmd_regs` with `pmd_job_queue` and of 
 level were run before that change, with the ports timed from the clock port, and have
 not been rerun. The `pmd_select` and `pmd_re_issue` rows were rerun with it, 52 and 81
 minutes with three flow threads, 5.4 and 6.2 GB. Synthesis now maps flops through
-`syn/pmd_dff_map.v` (Flop mapping in the microarchitecture document). The two row-store
-rows were run with it, and the other rows with the flow's own flop mapping, which put
-each synchronous reset into the logic in front of its flop.
+`syn/pmd_dff_map.v` (Flop mapping in the microarchitecture document). The rows of
+`pmd_select`, the RAM wrapper, the clock gate and the two row stores were run with it
+(`pmd_select` in 74 minutes and 5.3 GB), and the other rows with the flow's own flop
+mapping, which put each synchronous reset into the logic in front of its flop.
 
 | Unit | Cells | Router DRC | Setup slack slow / fast | Hold slack slow / fast | Command |
 | --- | --- | --- | --- | --- | --- |
-| `pmd_select` (handset) | 10,189 (13,311 placed) | 0, no unrouted net | +436.1 / +1,104.7 ps | +104.1 / +46.6 ps | `make pnr SYNTH_TOP=pmd_select_tb CORE_UTILIZATION=30 SYNTH_FILES="rtl/pmd_pkg.sv rtl/pmd_qrd_out_if.sv rtl/pmd_table_if.sv rtl/pmd_select.sv dv/tests/unit/pmd_select_tb.sv"` |
+| `pmd_select` (handset) | 10,103 | 0, no unrouted net | +327.4 / +1,045.9 ps | +101.9 / +44.7 ps | `make pnr SYNTH_TOP=pmd_select_tb CORE_UTILIZATION=30 SYNTH_FILES="rtl/pmd_pkg.sv rtl/pmd_qrd_out_if.sv rtl/pmd_table_if.sv rtl/pmd_select.sv dv/tests/unit/pmd_select_tb.sv"` |
 | `pmd_regs` and `pmd_job_queue` (handset) | 11.8k | 0, no unrouted net | +151 / +578 ps | +37 / +39 ps | `make pnr SYNTH_TOP=pmd_job_queue_tb CORE_UTILIZATION=30` |
 | `pmd_ram_1r1w`, 256 x 128 on four fakeregfile 128x64 | 301 (1,394 placed) and 4 macros | 0, no unrouted net | +1,179.6 / +1,380.7 ps | +113.8 / +73.8 ps | `make pnr SYNTH_TOP=pmd_ram_1r1w SYNTH_PARAMS="DEPTH 256 WIDTH 128" SYNTH_NAME=pmd_ram_1r1w_macro` |
 | `pmd_re_issue` (handset), RE buffer on eight fakeregfile 128x64 | 7,875 (10,411 placed) and 8 macros | 0, no unrouted net | +833.0 / +1,262.1 ps | +58.0 / +26.2 ps | `make pnr SYNTH_TOP=pmd_re_issue_syn CORE_UTILIZATION=20` |
-| K-best clock gate, `pmd_kbest_gate` and `pmd_clock_gate`, with the enable from a flop | 262 | 0, no unrouted net | +1,511.6 / +1,586.0 ps | +53.3 / +26.5 ps | `make pnr SYNTH_TOP=pmd_clock_gate_syn SYNTH_FILES="rtl/pmd_pkg.sv rtl/pmd_grp_info_if.sv rtl/pmd_kbest_gate.sv rtl/pmd_clock_gate.sv syn/pmd_clock_gate_syn.sv"` |
+| K-best clock gate, `pmd_kbest_gate` and `pmd_clock_gate`, with the enable from a flop | 251 | 0, no unrouted net | +1,512.0 / +1,585.8 ps | +54.9 / +27.3 ps | `make pnr SYNTH_TOP=pmd_clock_gate_syn SYNTH_FILES="rtl/pmd_pkg.sv rtl/pmd_grp_info_if.sv rtl/pmd_kbest_gate.sv rtl/pmd_clock_gate.sv syn/pmd_clock_gate_syn.sv"` |
 | QRD tree level (handset), first level of a column step | 14,727 | 0, no unrouted net | +813.0 / +1,480.8 ps | +43.8 / +25.6 ps | `make pnr SYNTH_TOP=pmd_qrd_level_syn CORE_UTILIZATION=30 SYNTH_FILES="rtl/pmd_pkg.sv rtl/pmd_cordic.sv rtl/pmd_qrd_level.sv syn/pmd_qrd_level_syn.sv"` |
 | QRD row store (CPE), 32 x 579 on 13 fakeregfile 32x46 | 1,199 and 13 macros | 0, no unrouted net | +1,495.0 / +1,575.4 ps | +53.8 / **-5.9 ps**, a miss (known issue 2) | `make pnr SYNTH_TOP=pmd_ram_1r1w_syn CORE_UTILIZATION=30 SYNTH_PARAMS="DEPTH 32 WIDTH 579" SYNTH_NAME=pmd_qrd_rows SYNTH_FILES="rtl/pmd_pkg.sv rtl/pmd_ram_1r1w_tile.sv rtl/pmd_ram_1r1w.sv syn/pmd_ram_1r1w_syn.sv"` |
 | K-best sorter engine of the last search level (handset) | 22,691 (23,187 placed) | 0, no unrouted net | +607.3 / +1,512.8 ps | +60.8 / +29.3 ps | `make pnr SYNTH_TOP=pmd_kbest_sorter_syn CORE_UTILIZATION=30 SYNTH_FILES="rtl/pmd_pkg.sv rtl/pmd_kbest_sorter.sv syn/pmd_kbest_sorter_syn.sv"` |
@@ -245,7 +246,7 @@ python3 syn/pnr_summary.py build/syn/pmd_clock_gate_syn
 ```
 
 `make pnr` also reports the setup and hold slack at the enable of every ICG cell. The
-K-best clock gate's enable check has +2,079.8 / +2,228.6 ps setup and +215.9 / +102.9 ps
+K-best clock gate's enable check has +2,082.6 / +2,229.6 ps setup and +213.6 / +101.7 ps
 hold slack at the slow / fast corner. The enable is one flop of the free-running clock,
 so the depth of the gated clock tree does not enter its launch, but the gated tree in the
 wrapper is two buffers deep and the check must be timed again in a K-best layout, where
