@@ -578,14 +578,17 @@ simulation started from X sees an unknown select and keeps the bit unknown for a
 reset is held, so the CPE's reset-from-X run read an unknown slot count.
 
 ``syn/pmd_dff_map.v`` replaces the flow's flop mapping (``DFF_MAP_FILE`` in
-``syn/config.mk``). The flow first reduces every flop to a plain flop or a flop with a
-synchronous reset, and an enable becomes a multiplexer in front of the reset. The map
-then builds each reset flop with an AND2x2 (reset to 0) or an OR2x2 (reset to 1) at its D
-pin, after all other logic. ABC does not restructure a mapped cell, so the reset reaches
-every reset flop through one gate, and a flop that starts from X takes its reset value at
-the first reset edge. Yosys also takes other clear conditions as a synchronous reset
-(``if (clear) count <= '0``), and those flops get the same gate. The cost is one gate on
-the D path of each such flop.
+``syn/config.mk``). The map builds each reset flop with an AND2x2 (reset to 0) or an
+OR2x2 (reset to 1) at its D pin, after all other logic. An enable over which the reset
+wins becomes a multiplexer in front of that cell. Where the reset acts only while the flop
+is enabled, which Yosys infers when the reset implies the enable, the enable is also a
+multiplexer in front of the cell, and the cell takes the reset ANDed with the enable. ABC
+does not restructure a mapped cell, so the reset reaches every reset flop through one
+gate, and a flop that starts from X takes its reset value at the first reset edge. Yosys
+also takes other clear conditions as a synchronous reset (``if (clear) count <= '0``),
+and those flops get the same gate. The cost is one gate on the D path of each such flop.
+The flow does not synthesize again when only the map changes, so delete the build folder
+of a block after you change the map.
 
 Area by unit
 ------------

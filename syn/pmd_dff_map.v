@@ -8,10 +8,9 @@
 // from X sees an unknown select and the flop stays X for as long as reset is
 // held. The rules below keep the reset in one cell at the D pin, after the
 // rest of the flop's logic, where ABC does not see it: an AND2 for a reset to
-// 0 and an OR2 for a reset to 1. The flow's dfflegalize reduces every other
-// flop to these types; an enable becomes a multiplexer in front of the reset
-// cell, and a reset that acts only while enabled becomes a reset term ANDed
-// with the enable.
+// 0 and an OR2 for a reset to 1. The flow's dfflegalize keeps the types named
+// here and reduces every other flop to them, so an enable over which the
+// reset wins becomes a multiplexer in front of the reset cell.
 
 module $_DFF_P_ (
     input  D,
@@ -104,6 +103,265 @@ module $_SDFF_PP1_ (
   OR2x2_ASAP7_75t_R reset_gate (
       .A(D),
       .B(R),
+      .Y(reset_d)
+  );
+  DFFHQx4_ASAP7_75t_R _TECHMAP_REPLACE_ (
+      .CLK(C),
+      .D  (reset_d),
+      .Q  (Q)
+  );
+endmodule
+
+// A reset that acts only while the flop is enabled, as Yosys infers where the
+// reset implies the enable. The reset term is the reset ANDed with the enable.
+
+// Reset to 0 while R is low and E is high
+module $_SDFFCE_PN0P_ (
+    input  D,
+    input  C,
+    input  R,
+    input  E,
+    output Q
+);
+  wire next, keep, reset_d;
+  \$_MUX_ hold (
+      .A(Q),
+      .B(D),
+      .S(E),
+      .Y(next)
+  );
+  \$_ORNOT_ reset_term (
+      .A(R),
+      .B(E),
+      .Y(keep)
+  );
+  AND2x2_ASAP7_75t_R reset_gate (
+      .A(next),
+      .B(keep),
+      .Y(reset_d)
+  );
+  DFFHQx4_ASAP7_75t_R _TECHMAP_REPLACE_ (
+      .CLK(C),
+      .D  (reset_d),
+      .Q  (Q)
+  );
+endmodule
+
+// Reset to 0 while R is low and E is low
+module $_SDFFCE_PN0N_ (
+    input  D,
+    input  C,
+    input  R,
+    input  E,
+    output Q
+);
+  wire next, keep, reset_d;
+  \$_MUX_ hold (
+      .A(D),
+      .B(Q),
+      .S(E),
+      .Y(next)
+  );
+  \$_OR_ reset_term (
+      .A(R),
+      .B(E),
+      .Y(keep)
+  );
+  AND2x2_ASAP7_75t_R reset_gate (
+      .A(next),
+      .B(keep),
+      .Y(reset_d)
+  );
+  DFFHQx4_ASAP7_75t_R _TECHMAP_REPLACE_ (
+      .CLK(C),
+      .D  (reset_d),
+      .Q  (Q)
+  );
+endmodule
+
+// Reset to 1 while R is low and E is high
+module $_SDFFCE_PN1P_ (
+    input  D,
+    input  C,
+    input  R,
+    input  E,
+    output Q
+);
+  wire next, set, reset_d;
+  \$_MUX_ hold (
+      .A(Q),
+      .B(D),
+      .S(E),
+      .Y(next)
+  );
+  \$_ANDNOT_ reset_term (
+      .A(E),
+      .B(R),
+      .Y(set)
+  );
+  OR2x2_ASAP7_75t_R reset_gate (
+      .A(next),
+      .B(set),
+      .Y(reset_d)
+  );
+  DFFHQx4_ASAP7_75t_R _TECHMAP_REPLACE_ (
+      .CLK(C),
+      .D  (reset_d),
+      .Q  (Q)
+  );
+endmodule
+
+// Reset to 1 while R is low and E is low
+module $_SDFFCE_PN1N_ (
+    input  D,
+    input  C,
+    input  R,
+    input  E,
+    output Q
+);
+  wire next, set, reset_d;
+  \$_MUX_ hold (
+      .A(D),
+      .B(Q),
+      .S(E),
+      .Y(next)
+  );
+  \$_NOR_ reset_term (
+      .A(R),
+      .B(E),
+      .Y(set)
+  );
+  OR2x2_ASAP7_75t_R reset_gate (
+      .A(next),
+      .B(set),
+      .Y(reset_d)
+  );
+  DFFHQx4_ASAP7_75t_R _TECHMAP_REPLACE_ (
+      .CLK(C),
+      .D  (reset_d),
+      .Q  (Q)
+  );
+endmodule
+
+// Reset to 0 while R is high and E is high
+module $_SDFFCE_PP0P_ (
+    input  D,
+    input  C,
+    input  R,
+    input  E,
+    output Q
+);
+  wire next, keep, reset_d;
+  \$_MUX_ hold (
+      .A(Q),
+      .B(D),
+      .S(E),
+      .Y(next)
+  );
+  \$_NAND_ reset_term (
+      .A(R),
+      .B(E),
+      .Y(keep)
+  );
+  AND2x2_ASAP7_75t_R reset_gate (
+      .A(next),
+      .B(keep),
+      .Y(reset_d)
+  );
+  DFFHQx4_ASAP7_75t_R _TECHMAP_REPLACE_ (
+      .CLK(C),
+      .D  (reset_d),
+      .Q  (Q)
+  );
+endmodule
+
+// Reset to 0 while R is high and E is low
+module $_SDFFCE_PP0N_ (
+    input  D,
+    input  C,
+    input  R,
+    input  E,
+    output Q
+);
+  wire next, keep, reset_d;
+  \$_MUX_ hold (
+      .A(D),
+      .B(Q),
+      .S(E),
+      .Y(next)
+  );
+  \$_ORNOT_ reset_term (
+      .A(E),
+      .B(R),
+      .Y(keep)
+  );
+  AND2x2_ASAP7_75t_R reset_gate (
+      .A(next),
+      .B(keep),
+      .Y(reset_d)
+  );
+  DFFHQx4_ASAP7_75t_R _TECHMAP_REPLACE_ (
+      .CLK(C),
+      .D  (reset_d),
+      .Q  (Q)
+  );
+endmodule
+
+// Reset to 1 while R is high and E is high
+module $_SDFFCE_PP1P_ (
+    input  D,
+    input  C,
+    input  R,
+    input  E,
+    output Q
+);
+  wire next, set, reset_d;
+  \$_MUX_ hold (
+      .A(Q),
+      .B(D),
+      .S(E),
+      .Y(next)
+  );
+  \$_AND_ reset_term (
+      .A(R),
+      .B(E),
+      .Y(set)
+  );
+  OR2x2_ASAP7_75t_R reset_gate (
+      .A(next),
+      .B(set),
+      .Y(reset_d)
+  );
+  DFFHQx4_ASAP7_75t_R _TECHMAP_REPLACE_ (
+      .CLK(C),
+      .D  (reset_d),
+      .Q  (Q)
+  );
+endmodule
+
+// Reset to 1 while R is high and E is low
+module $_SDFFCE_PP1N_ (
+    input  D,
+    input  C,
+    input  R,
+    input  E,
+    output Q
+);
+  wire next, set, reset_d;
+  \$_MUX_ hold (
+      .A(D),
+      .B(Q),
+      .S(E),
+      .Y(next)
+  );
+  \$_ANDNOT_ reset_term (
+      .A(R),
+      .B(E),
+      .Y(set)
+  );
+  OR2x2_ASAP7_75t_R reset_gate (
+      .A(next),
+      .B(set),
       .Y(reset_d)
   );
   DFFHQx4_ASAP7_75t_R _TECHMAP_REPLACE_ (

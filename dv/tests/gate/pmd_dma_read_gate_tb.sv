@@ -80,6 +80,17 @@ module pmd_dma_read_gate_tb
 
   desc_t job_desc;
 
+  // Hold the netlist in reset from time zero until the test has driven rst_n low for a
+  // clock edge, as the RTL testbench does
+  logic  powered = 1'b0;
+  logic  unit_rst_n;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) powered <= 1'b1;
+  end
+
+  assign unit_rst_n = rst_n && powered;
+
   // Build the descriptor as the RTL testbench does
   always_comb begin
     job_desc              = '0;
@@ -95,7 +106,7 @@ module pmd_dma_read_gate_tb
   // fault merge sees only read and ring faults. The write channels stay idle.
   pmd_dma_syn u_dma (
       .clk               (clk),
-      .rst_n             (rst_n),
+      .rst_n             (unit_rst_n),
       .m_axi_awid        (),
       .m_axi_awaddr      (),
       .m_axi_awlen       (),

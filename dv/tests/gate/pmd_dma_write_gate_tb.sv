@@ -80,6 +80,17 @@ module pmd_dma_write_gate_tb
   logic                       arvalid;
   logic                       rready;
 
+  // Hold the netlist in reset from time zero until the test has driven rst_n low for a
+  // clock edge, as the RTL testbench does
+  logic                       powered = 1'b0;
+  logic                       unit_rst_n;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) powered <= 1'b1;
+  end
+
+  assign unit_rst_n = rst_n && powered;
+
   // Build the job start and LLR user field as the RTL testbench does
   always_comb begin
     start_desc             = '0;
@@ -98,7 +109,7 @@ module pmd_dma_write_gate_tb
   // taken, so it issues no burst and sends no packet.
   pmd_dma_syn u_dma (
       .clk               (clk),
-      .rst_n             (rst_n),
+      .rst_n             (unit_rst_n),
       .m_axi_awid        (m_axi_awid),
       .m_axi_awaddr      (m_axi_awaddr),
       .m_axi_awlen       (m_axi_awlen),
@@ -201,7 +212,7 @@ module pmd_dma_write_gate_tb
   // Check both sides of the bus, as the RTL testbench checks its write side
   pmd_axi_checker u_axi_checker (
       .clk    (clk),
-      .rst_n  (rst_n),
+      .rst_n  (unit_rst_n),
       .awid   (m_axi_awid),
       .awaddr (m_axi_awaddr),
       .awlen  (m_axi_awlen),

@@ -379,6 +379,8 @@ ran. Memory is the peak resident size of the largest process.
 | the same | from X, never reset | 2,212 unknown control values under both, traces equal, so the run fails as it must | under 1 min | `make gate-x GATE_TOP=pmd_dma_syn GATE_X_MODELS="flow primitive" GATE_RESET_CYCLES=0` |
 | `pmd_re_issue` through `syn/pmd_re_issue_syn.sv` (6,895 cells with 8 macros) | from X, 1 reset cycle, 200 idle cycles, both cell sets | every control output known under both, traces equal | 9 s for both, primitive compile 0.03 GB | `make gate-x GATE_TOP=pmd_re_issue_syn GATE_X_MODELS="flow primitive"` |
 | the same | from X, never reset | 603 unknown control values under both, traces equal, so the run fails as it must | 9 s | `make gate-x GATE_TOP=pmd_re_issue_syn GATE_X_MODELS="flow primitive" GATE_RESET_CYCLES=0` |
+| `pmd_regs` and `pmd_job_queue` through `dv/tests/unit/pmd_job_queue_tb.sv` with the CPE's parameters and `ABC_AREA=1` (2,982 flops) | from X, 1 reset cycle, 200 idle cycles, an APB read and an APB write, primitive netlist | every control output known for the 214 cycles after reset, STATUS reads 0 | synthesis 71 s and 0.40 GB, each Icarus step under 2 s and 0.08 GB | `make synth SYNTH_TOP=pmd_job_queue_tb SYNTH_PARAMS="CPE 1" ABC_AREA=1 SYNTH_FILES="rtl/pmd_pkg.sv rtl/pmd_ctrl_if.sv rtl/pmd_abort_if.sv rtl/pmd_job_if.sv rtl/pmd_table_if.sv rtl/pmd_ring_if.sv rtl/pmd_status_if.sv rtl/pmd_fault_if.sv rtl/pmd_desc_check.sv rtl/pmd_job_queue.sv rtl/pmd_regs.sv dv/tests/unit/pmd_job_queue_tb.sv"`, then `make gate-x GATE_TOP=pmd_job_queue_tb` |
+| the same with the flow's own flop mapping (`DFF_MAP_FILE=` on the synthesis command, `SYNTH_NAME=pmd_job_queue_tb_flow_map`) | the same | failed as the CPE top did before the flop map: STATUS read `000000X0` and `irq` was unknown in the 7 cycles after IRQ_ENABLE was written | synthesis 101 s and 0.38 GB | `make gate-x GATE_TOP=pmd_job_queue_tb GATE_NETLIST=build/syn/pmd_job_queue_tb_flow_map/results/asap7/pmd_job_queue_tb/base/1_2_yosys.v` |
 | `pmd_top_hs` with `ABC_AREA=1`, shipped RTL (2,384,250 cells of 69 types with 71 macros) | from X, 1 reset cycle, 200 idle cycles, an APB read and an APB write, primitive netlist | every control output known for the 214 cycles after reset | 5 min 19 s: rewrite 73 s, compile 140 s and 6.8 GB, run 104 s and 1.8 GB | `make gate-x GATE_TOP=pmd_top_hs` after `make synth SYNTH_TOP=pmd_top_hs ABC_AREA=1` |
 | `pmd_top_cpe` with `ABC_AREA=1`, shipped RTL (3,820,338 cells of 71 types with 188 macros) | from X, 1 reset cycle, 200 idle cycles, an APB read and an APB write, primitive netlist | **failed**: every control output known through the idle cycles, but STATUS read `000000X0` (bit 6, the top bit of the slots in use) and `irq` was unknown in the 7 cycles after IRQ_ENABLE was written (known issue 17) | 20 min: rewrite 150 s, compile 875 s and 11.2 GB, run 172 s and 3.0 GB | `make gate-x GATE_TOP=pmd_top_cpe` after `make synth SYNTH_TOP=pmd_top_cpe ABC_AREA=1 CORNERS=WC` |
 | the handset netlist, built as block libraries | `test_top_hs[lmmse_then_kbest16]` in Verilator | passed: 4 frames bit-exact, detectors LMMSE, LMMSE, K-best, K-best, registers and completion records equal | 50 min 13 s with 34 of its libraries reused from a run on an earlier netlist, 1.90 GB (the `pmd_mve` block) | `make gate GATE_TOP=pmd_top_hs GATE_JOBS=7 GATE_CELLS_AT_ONCE=200000` |
