@@ -586,7 +586,18 @@ multiplexer in front of the cell, and the cell takes the reset ANDed with the en
 does not restructure a mapped cell, so the reset reaches every reset flop through one
 gate, and a flop that starts from X takes its reset value at the first reset edge. Yosys
 also takes other clear conditions as a synchronous reset (``if (clear) count <= '0``),
-and those flops get the same gate. The cost is one gate on the D path of each such flop.
+and those flops get the same gate. The cost is one gate on the D path of each such flop,
+and the enable and reset logic that ABC can no longer merge. In the register file and job
+queue with the CPE's parameters, where most flops have a reset, the map adds 17 % cells
+and 10 % area (21,514 cells and 2,794 um^2, against 18,347 and 2,548 with the flow's own
+mapping). In the DMA, where few flops have one, the area is within 0.1 %.
+
+The map does not make every reset robust against X. Where Yosys folds a clear into the
+reset and the reset into the enable, and the enable depends on the flop's own output, the
+reset term that ABC builds passes through that output. In the CPE job queue this is the
+case for the slot states and the bad-group counts (76 flops). They still take their reset
+values in the reset-from-X run of that netlist.
+
 The flow does not synthesize again when only the map changes, so delete the build folder
 of a block after you change the map.
 

@@ -1501,8 +1501,8 @@ Peak resident memory, measured by ``make gate-x GATE_X_MODELS="flow primitive"``
 ===================== ========= ============= ============== =========
 Netlist               Cells     Cell models   ``iverilog``   ``vvp``
 ===================== ========= ============= ============== =========
-``pmd_dma_syn``       52,839    flow          529 MB         187 MB
-``pmd_dma_syn``       52,839    primitive     185 MB         56 MB
+``pmd_dma_syn``       52,275    flow          579 MB         184 MB
+``pmd_dma_syn``       52,275    primitive     183 MB         56 MB
 ``pmd_re_issue_syn``  6,895     flow          101 MB         35 MB
 ``pmd_re_issue_syn``  6,895     primitive     34 MB          15 MB
 ===================== ========= ============= ============== =========

@@ -8,9 +8,9 @@
 // from X sees an unknown select and the flop stays X for as long as reset is
 // held. The rules below keep the reset in one cell at the D pin, after the
 // rest of the flop's logic, where ABC does not see it: an AND2 for a reset to
-// 0 and an OR2 for a reset to 1. The flow's dfflegalize keeps the types named
-// here and reduces every other flop to them, so an enable over which the
-// reset wins becomes a multiplexer in front of the reset cell.
+// 0 and an OR2 for a reset to 1, with an enable as a multiplexer in front of
+// it. The flow's dfflegalize keeps the types named here, which are every type
+// that the RTL infers, and would otherwise build one type from another.
 
 module $_DFF_P_ (
     input  D,
@@ -20,6 +20,48 @@ module $_DFF_P_ (
   DFFHQx4_ASAP7_75t_R _TECHMAP_REPLACE_ (
       .CLK(C),
       .D  (D),
+      .Q  (Q)
+  );
+endmodule
+
+// Enable without reset, kept so that dfflegalize does not build it from a type
+// with a reset
+module $_DFFE_PP_ (
+    input  D,
+    input  C,
+    input  E,
+    output Q
+);
+  wire next;
+  \$_MUX_ hold (
+      .A(Q),
+      .B(D),
+      .S(E),
+      .Y(next)
+  );
+  DFFHQx4_ASAP7_75t_R _TECHMAP_REPLACE_ (
+      .CLK(C),
+      .D  (next),
+      .Q  (Q)
+  );
+endmodule
+
+module $_DFFE_PN_ (
+    input  D,
+    input  C,
+    input  E,
+    output Q
+);
+  wire next;
+  \$_MUX_ hold (
+      .A(D),
+      .B(Q),
+      .S(E),
+      .Y(next)
+  );
+  DFFHQx4_ASAP7_75t_R _TECHMAP_REPLACE_ (
+      .CLK(C),
+      .D  (next),
       .Q  (Q)
   );
 endmodule
@@ -102,6 +144,238 @@ module $_SDFF_PP1_ (
   wire reset_d;
   OR2x2_ASAP7_75t_R reset_gate (
       .A(D),
+      .B(R),
+      .Y(reset_d)
+  );
+  DFFHQx4_ASAP7_75t_R _TECHMAP_REPLACE_ (
+      .CLK(C),
+      .D  (reset_d),
+      .Q  (Q)
+  );
+endmodule
+
+// Reset to 0 while R is low, over an enable active high
+module $_SDFFE_PN0P_ (
+    input  D,
+    input  C,
+    input  R,
+    input  E,
+    output Q
+);
+  wire next, reset_d;
+  \$_MUX_ hold (
+      .A(Q),
+      .B(D),
+      .S(E),
+      .Y(next)
+  );
+  AND2x2_ASAP7_75t_R reset_gate (
+      .A(next),
+      .B(R),
+      .Y(reset_d)
+  );
+  DFFHQx4_ASAP7_75t_R _TECHMAP_REPLACE_ (
+      .CLK(C),
+      .D  (reset_d),
+      .Q  (Q)
+  );
+endmodule
+
+// Reset to 0 while R is low, over an enable active low
+module $_SDFFE_PN0N_ (
+    input  D,
+    input  C,
+    input  R,
+    input  E,
+    output Q
+);
+  wire next, reset_d;
+  \$_MUX_ hold (
+      .A(D),
+      .B(Q),
+      .S(E),
+      .Y(next)
+  );
+  AND2x2_ASAP7_75t_R reset_gate (
+      .A(next),
+      .B(R),
+      .Y(reset_d)
+  );
+  DFFHQx4_ASAP7_75t_R _TECHMAP_REPLACE_ (
+      .CLK(C),
+      .D  (reset_d),
+      .Q  (Q)
+  );
+endmodule
+
+// Reset to 1 while R is low, over an enable active high
+module $_SDFFE_PN1P_ (
+    input  D,
+    input  C,
+    input  R,
+    input  E,
+    output Q
+);
+  wire next, reset_d, reset;
+  \$_MUX_ hold (
+      .A(Q),
+      .B(D),
+      .S(E),
+      .Y(next)
+  );
+  \$_NOT_ reset_invert (
+      .A(R),
+      .Y(reset)
+  );
+  OR2x2_ASAP7_75t_R reset_gate (
+      .A(next),
+      .B(reset),
+      .Y(reset_d)
+  );
+  DFFHQx4_ASAP7_75t_R _TECHMAP_REPLACE_ (
+      .CLK(C),
+      .D  (reset_d),
+      .Q  (Q)
+  );
+endmodule
+
+// Reset to 1 while R is low, over an enable active low
+module $_SDFFE_PN1N_ (
+    input  D,
+    input  C,
+    input  R,
+    input  E,
+    output Q
+);
+  wire next, reset_d, reset;
+  \$_MUX_ hold (
+      .A(D),
+      .B(Q),
+      .S(E),
+      .Y(next)
+  );
+  \$_NOT_ reset_invert (
+      .A(R),
+      .Y(reset)
+  );
+  OR2x2_ASAP7_75t_R reset_gate (
+      .A(next),
+      .B(reset),
+      .Y(reset_d)
+  );
+  DFFHQx4_ASAP7_75t_R _TECHMAP_REPLACE_ (
+      .CLK(C),
+      .D  (reset_d),
+      .Q  (Q)
+  );
+endmodule
+
+// Reset to 0 while R is high, over an enable active high
+module $_SDFFE_PP0P_ (
+    input  D,
+    input  C,
+    input  R,
+    input  E,
+    output Q
+);
+  wire next, reset_d, run;
+  \$_MUX_ hold (
+      .A(Q),
+      .B(D),
+      .S(E),
+      .Y(next)
+  );
+  \$_NOT_ reset_invert (
+      .A(R),
+      .Y(run)
+  );
+  AND2x2_ASAP7_75t_R reset_gate (
+      .A(next),
+      .B(run),
+      .Y(reset_d)
+  );
+  DFFHQx4_ASAP7_75t_R _TECHMAP_REPLACE_ (
+      .CLK(C),
+      .D  (reset_d),
+      .Q  (Q)
+  );
+endmodule
+
+// Reset to 0 while R is high, over an enable active low
+module $_SDFFE_PP0N_ (
+    input  D,
+    input  C,
+    input  R,
+    input  E,
+    output Q
+);
+  wire next, reset_d, run;
+  \$_MUX_ hold (
+      .A(D),
+      .B(Q),
+      .S(E),
+      .Y(next)
+  );
+  \$_NOT_ reset_invert (
+      .A(R),
+      .Y(run)
+  );
+  AND2x2_ASAP7_75t_R reset_gate (
+      .A(next),
+      .B(run),
+      .Y(reset_d)
+  );
+  DFFHQx4_ASAP7_75t_R _TECHMAP_REPLACE_ (
+      .CLK(C),
+      .D  (reset_d),
+      .Q  (Q)
+  );
+endmodule
+
+// Reset to 1 while R is high, over an enable active high
+module $_SDFFE_PP1P_ (
+    input  D,
+    input  C,
+    input  R,
+    input  E,
+    output Q
+);
+  wire next, reset_d;
+  \$_MUX_ hold (
+      .A(Q),
+      .B(D),
+      .S(E),
+      .Y(next)
+  );
+  OR2x2_ASAP7_75t_R reset_gate (
+      .A(next),
+      .B(R),
+      .Y(reset_d)
+  );
+  DFFHQx4_ASAP7_75t_R _TECHMAP_REPLACE_ (
+      .CLK(C),
+      .D  (reset_d),
+      .Q  (Q)
+  );
+endmodule
+
+// Reset to 1 while R is high, over an enable active low
+module $_SDFFE_PP1N_ (
+    input  D,
+    input  C,
+    input  R,
+    input  E,
+    output Q
+);
+  wire next, reset_d;
+  \$_MUX_ hold (
+      .A(D),
+      .B(Q),
+      .S(E),
+      .Y(next)
+  );
+  OR2x2_ASAP7_75t_R reset_gate (
+      .A(next),
       .B(R),
       .Y(reset_d)
   );

@@ -149,7 +149,7 @@ and have not been rerun.
 | `pmd_qrd` (handset) | 483k | +487 ps | `make synth SYNTH_TOP=pmd_qrd_tb SYNTH_MEMORY_MAX_BITS=8192` |
 | `pmd_ram_1r1w`, 512 x 64 on four fakeregfile 128x64 | 518 | +1,346 ps | `make synth SYNTH_TOP=pmd_ram_1r1w SYNTH_PARAMS="DEPTH 512 WIDTH 64"` |
 | `pmd_ram_1r1w`, 32 x 159 on four fakeregfile 32x46 | 6 | +1,429 ps | `make synth SYNTH_TOP=pmd_ram_1r1w SYNTH_PARAMS="DEPTH 32 WIDTH 159"` |
-| `pmd_dma` (CPE), through `syn/pmd_dma_syn.sv` | 52,839 and 4 fakeregfile 64x64, 8,437 um^2 | +464 ps | `make synth SYNTH_TOP=pmd_dma_syn` |
+| `pmd_dma` (CPE), through `syn/pmd_dma_syn.sv`, with the flop map | 52,275 and 4 fakeregfile 64x64, 8,433 um^2 | +465.1 ps | `make synth SYNTH_TOP=pmd_dma_syn` with the files of the gate-level runs below |
 | `pmd_re_issue` (handset), through `syn/pmd_re_issue_syn.sv` | 6,895 and 8 fakeregfile 128x64, 3,111 um^2 | +1,135 ps | `make synth SYNTH_TOP=pmd_re_issue_syn` |
 | LMMSE bias and LLR scale of the R inversion (handset), through `syn/pmd_rinv_scale_syn.sv` | 8,501, 1,212 um^2 | +915.0 ps | `make synth SYNTH_TOP=pmd_rinv_scale_syn SYNTH_FILES="rtl/pmd_pkg.sv rtl/pmd_rinv_scale.sv syn/pmd_rinv_scale_syn.sv"` |
 | R inversion back substitution (handset), through `syn/pmd_rinv_backsub_syn.sv` | 35,554, 4,745 um^2 | +687.5 ps | `make synth SYNTH_TOP=pmd_rinv_backsub_syn SYNTH_FILES="rtl/pmd_pkg.sv rtl/pmd_rinv_backsub.sv syn/pmd_rinv_backsub_syn.sv"` |
@@ -374,8 +374,8 @@ ran. Memory is the peak resident size of the largest process.
 
 | Netlist | Run | Result | Time, peak memory | Command |
 | --- | --- | --- | --- | --- |
-| `pmd_dma` through `syn/pmd_dma_syn.sv` (52,839 cells with 4 macros) | `test_dma_read`, the 7 of 11 cases that need no internal signal, and `test_dma_write`, all 10 cases | 17 passed | 5.0 min for both builds and runs, 0.96 GB (Verilator 2.3 min and 0.93 GB a build) | `make gate GATE_TOP=pmd_dma_syn` |
-| the same | from X, 1 reset cycle, 200 idle cycles, with the flow's cell models and with the primitive netlist | every control output known under both, traces equal | flow models: compile 10 s and 0.53 GB, run 15 s and 0.19 GB. Primitive netlist: compile 5 s and 0.18 GB, run 6 s and 0.06 GB | `make gate-x GATE_TOP=pmd_dma_syn GATE_X_MODELS="flow primitive"` |
+| `pmd_dma` through `syn/pmd_dma_syn.sv`, with the flop map (52,275 cells with 4 macros, 8,433 um^2, synthesis 3 min and 0.57 GB) | `test_dma_read`, the 7 of 11 cases that need no internal signal, and `test_dma_write`, all 10 cases | 17 passed | 4.6 min for both builds and runs, 0.95 GB | `make gate GATE_TOP=pmd_dma_syn GATE_JOBS=2` |
+| the same | from X, 1 reset cycle, 200 idle cycles, with the flow's cell models and with the primitive netlist | every control output known under both, traces equal | flow models: compile 7 s and 0.58 GB, run 9 s and 0.18 GB. Primitive netlist: compile 3 s and 0.18 GB, run 4 s and 0.06 GB | `make gate-x GATE_TOP=pmd_dma_syn GATE_X_MODELS="flow primitive"` |
 | the same | from X, never reset | 2,212 unknown control values under both, traces equal, so the run fails as it must | under 1 min | `make gate-x GATE_TOP=pmd_dma_syn GATE_X_MODELS="flow primitive" GATE_RESET_CYCLES=0` |
 | `pmd_re_issue` through `syn/pmd_re_issue_syn.sv` (6,895 cells with 8 macros) | from X, 1 reset cycle, 200 idle cycles, both cell sets | every control output known under both, traces equal | 9 s for both, primitive compile 0.03 GB | `make gate-x GATE_TOP=pmd_re_issue_syn GATE_X_MODELS="flow primitive"` |
 | the same | from X, never reset | 603 unknown control values under both, traces equal, so the run fails as it must | 9 s | `make gate-x GATE_TOP=pmd_re_issue_syn GATE_X_MODELS="flow primitive" GATE_RESET_CYCLES=0` |
@@ -385,7 +385,7 @@ ran. Memory is the peak resident size of the largest process.
 | `pmd_top_cpe` with `ABC_AREA=1`, shipped RTL (3,820,338 cells of 71 types with 188 macros) | from X, 1 reset cycle, 200 idle cycles, an APB read and an APB write, primitive netlist | **failed**: every control output known through the idle cycles, but STATUS read `000000X0` (bit 6, the top bit of the slots in use) and `irq` was unknown in the 7 cycles after IRQ_ENABLE was written (known issue 17) | 20 min: rewrite 150 s, compile 875 s and 11.2 GB, run 172 s and 3.0 GB | `make gate-x GATE_TOP=pmd_top_cpe` after `make synth SYNTH_TOP=pmd_top_cpe ABC_AREA=1 CORNERS=WC` |
 | the handset netlist, built as block libraries | `test_top_hs[lmmse_then_kbest16]` in Verilator | passed: 4 frames bit-exact, detectors LMMSE, LMMSE, K-best, K-best, registers and completion records equal | 50 min 13 s with 34 of its libraries reused from a run on an earlier netlist, 1.90 GB (the `pmd_mve` block) | `make gate GATE_TOP=pmd_top_hs GATE_JOBS=7 GATE_CELLS_AT_ONCE=200000` |
 | a copy of the same with one cell of the LLR output changed (`AO21x1` to `OA21x2` at `llr_tdata[59]`), a deliberate test fault | the same | failed as it must: 4 frames differ | 5 min 17 s, 0.57 GB | the same, with `GATE_NETLIST` naming the copy |
-| `pmd_dma` through `syn/pmd_dma_syn.sv`, built as 4 block libraries | the 17 DMA cases | 17 passed | 14 min 24 s, 0.40 GB | `PMD_GATE_BLOCKS=1 make gate GATE_TOP=pmd_dma_syn GATE_JOBS=2` |
+| `pmd_dma` through `syn/pmd_dma_syn.sv`, built as 4 block libraries, on the netlist of the flow's own flop mapping (52,839 cells) | the 17 DMA cases | 17 passed | 14 min 24 s, 0.40 GB | `PMD_GATE_BLOCKS=1 make gate GATE_TOP=pmd_dma_syn GATE_JOBS=2` |
 
 Each DMA run names the netlist of `make synth SYNTH_TOP=pmd_dma_syn` with these files,
 the DMA files of `rtl/pmd_cpe.f` with the package, the interfaces and the RAM wrapper:
