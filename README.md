@@ -159,27 +159,28 @@ and have not been rerun.
 
 Layout through the stock flow, with the same configuration and constraints. The port
 delays are timed from the clock pin of one register of the block (Port constraints in the
-microarchitecture document). The rows of `pmd_regs` with `pmd_job_queue` and of the QRD tree
-level were run before that change, with the ports timed from the clock port, and have
-not been rerun. The `pmd_select` and `pmd_re_issue` rows were rerun with it, 52 and 81
-minutes with three flow threads, 5.4 and 6.2 GB. Synthesis now maps flops through
-`syn/pmd_dff_map.v` (Flop mapping in the microarchitecture document). The rows of
-`pmd_select`, the RAM wrapper, the clock gate and the two row stores were run with it
-(`pmd_select` in 74 minutes and 5.3 GB), and the other rows with the flow's own flop
-mapping, which put each synchronous reset into the logic in front of its flop.
+microarchitecture document), and flops are mapped through `syn/pmd_dff_map.v` (Flop
+mapping in the same document). The rows of the RAM wrapper, the clock gate, the two row
+stores and the R inversion's scale were run so, with three flow threads (the RAM wrapper
+with two), in 5 to 25 minutes and at most 3.8 GB. The `pmd_select` row was run with an
+earlier version of the map, which left its 3 flops whose reset acts only while enabled to
+ABC (74 minutes, 5.3 GB). The rows of `pmd_re_issue`, the K-best sorter engine and the
+QRD tree level were run with the flow's own flop mapping, which put each synchronous reset
+into the logic in front of its flop, and the rows of `pmd_regs` with `pmd_job_queue` and
+of the QRD tree level also with the ports timed from the clock port.
 
 | Unit | Cells | Router DRC | Setup slack slow / fast | Hold slack slow / fast | Command |
 | --- | --- | --- | --- | --- | --- |
 | `pmd_select` (handset) | 10,103 | 0, no unrouted net | +327.4 / +1,045.9 ps | +101.9 / +44.7 ps | `make pnr SYNTH_TOP=pmd_select_tb CORE_UTILIZATION=30 SYNTH_FILES="rtl/pmd_pkg.sv rtl/pmd_qrd_out_if.sv rtl/pmd_table_if.sv rtl/pmd_select.sv dv/tests/unit/pmd_select_tb.sv"` |
 | `pmd_regs` and `pmd_job_queue` (handset) | 11.8k | 0, no unrouted net | +151 / +578 ps | +37 / +39 ps | `make pnr SYNTH_TOP=pmd_job_queue_tb CORE_UTILIZATION=30` |
-| `pmd_ram_1r1w`, 256 x 128 on four fakeregfile 128x64 | 301 (1,394 placed) and 4 macros | 0, no unrouted net | +1,179.6 / +1,380.7 ps | +113.8 / +73.8 ps | `make pnr SYNTH_TOP=pmd_ram_1r1w SYNTH_PARAMS="DEPTH 256 WIDTH 128" SYNTH_NAME=pmd_ram_1r1w_macro` |
+| `pmd_ram_1r1w`, 256 x 128 on four fakeregfile 128x64 | 301 and 4 macros | 0, no unrouted net | +1,162.2 / +1,394.7 ps | +122.9 / +76.3 ps | `make pnr SYNTH_TOP=pmd_ram_1r1w SYNTH_PARAMS="DEPTH 256 WIDTH 128" SYNTH_NAME=pmd_ram_1r1w_macro` |
 | `pmd_re_issue` (handset), RE buffer on eight fakeregfile 128x64 | 7,875 (10,411 placed) and 8 macros | 0, no unrouted net | +833.0 / +1,262.1 ps | +58.0 / +26.2 ps | `make pnr SYNTH_TOP=pmd_re_issue_syn CORE_UTILIZATION=20` |
-| K-best clock gate, `pmd_kbest_gate` and `pmd_clock_gate`, with the enable from a flop | 251 | 0, no unrouted net | +1,512.0 / +1,585.8 ps | +54.9 / +27.3 ps | `make pnr SYNTH_TOP=pmd_clock_gate_syn SYNTH_FILES="rtl/pmd_pkg.sv rtl/pmd_grp_info_if.sv rtl/pmd_kbest_gate.sv rtl/pmd_clock_gate.sv syn/pmd_clock_gate_syn.sv"` |
+| K-best clock gate, `pmd_kbest_gate` and `pmd_clock_gate`, with the enable from a flop | 232 | 0, no unrouted net | +1,511.8 / +1,585.5 ps | +56.9 / +28.4 ps | `make pnr SYNTH_TOP=pmd_clock_gate_syn SYNTH_FILES="rtl/pmd_pkg.sv rtl/pmd_grp_info_if.sv rtl/pmd_kbest_gate.sv rtl/pmd_clock_gate.sv syn/pmd_clock_gate_syn.sv"` |
 | QRD tree level (handset), first level of a column step | 14,727 | 0, no unrouted net | +813.0 / +1,480.8 ps | +43.8 / +25.6 ps | `make pnr SYNTH_TOP=pmd_qrd_level_syn CORE_UTILIZATION=30 SYNTH_FILES="rtl/pmd_pkg.sv rtl/pmd_cordic.sv rtl/pmd_qrd_level.sv syn/pmd_qrd_level_syn.sv"` |
 | QRD row store (CPE), 32 x 579 on 13 fakeregfile 32x46 | 1,199 and 13 macros | 0, no unrouted net | +1,495.0 / +1,575.4 ps | +53.8 / **-5.9 ps**, a miss (known issue 2) | `make pnr SYNTH_TOP=pmd_ram_1r1w_syn CORE_UTILIZATION=30 SYNTH_PARAMS="DEPTH 32 WIDTH 579" SYNTH_NAME=pmd_qrd_rows SYNTH_FILES="rtl/pmd_pkg.sv rtl/pmd_ram_1r1w_tile.sv rtl/pmd_ram_1r1w.sv syn/pmd_ram_1r1w_syn.sv"` |
 | K-best sorter engine of the last search level (handset) | 22,691 (23,187 placed) | 0, no unrouted net | +607.3 / +1,512.8 ps | +60.8 / +29.3 ps | `make pnr SYNTH_TOP=pmd_kbest_sorter_syn CORE_UTILIZATION=30 SYNTH_FILES="rtl/pmd_pkg.sv rtl/pmd_kbest_sorter.sv syn/pmd_kbest_sorter_syn.sv"` |
 | K-best row store of layer 0 (handset), 32 x 159 on 4 fakeregfile 32x46, with a 10 ps hold repair margin | 341 and 4 macros | 0, no unrouted net | +1,501.1 / +1,577.3 ps | +54.6 / +3.0 ps | `make pnr SYNTH_TOP=pmd_ram_1r1w_syn CORE_UTILIZATION=30 SYNTH_PARAMS="DEPTH 32 WIDTH 159" SYNTH_NAME=pmd_kbest_rows_hold10 HOLD_SLACK_MARGIN=10 SYNTH_FILES="rtl/pmd_pkg.sv rtl/pmd_ram_1r1w_tile.sv rtl/pmd_ram_1r1w.sv syn/pmd_ram_1r1w_syn.sv"` |
-| LMMSE bias and LLR scale of the R inversion (handset) | 8,501 | 0, no unrouted net | +748.9 / +1,534.3 ps | +58.8 / +27.8 ps | `make pnr SYNTH_TOP=pmd_rinv_scale_syn CORE_UTILIZATION=30 SYNTH_FILES="rtl/pmd_pkg.sv rtl/pmd_rinv_scale.sv syn/pmd_rinv_scale_syn.sv"` |
+| LMMSE bias and LLR scale of the R inversion (handset) | 8,363 | 0, no unrouted net | +943.9 / +1,553.1 ps | +57.0 / +26.1 ps | `make pnr SYNTH_TOP=pmd_rinv_scale_syn CORE_UTILIZATION=30 SYNTH_FILES="rtl/pmd_pkg.sv rtl/pmd_rinv_scale.sv syn/pmd_rinv_scale_syn.sv"` |
 
 Each run names the unit's sources and its test wrapper in `SYNTH_FILES`, as the unit's
 test lists them. `pmd_dma` has interface ports, so it is synthesized through a flat-port
@@ -246,7 +247,7 @@ python3 syn/pnr_summary.py build/syn/pmd_clock_gate_syn
 ```
 
 `make pnr` also reports the setup and hold slack at the enable of every ICG cell. The
-K-best clock gate's enable check has +2,082.6 / +2,229.6 ps setup and +213.6 / +101.7 ps
+K-best clock gate's enable check has +2,082.8 / +2,229.8 ps setup and +213.4 / +101.6 ps
 hold slack at the slow / fast corner. The enable is one flop of the free-running clock,
 so the depth of the gated clock tree does not enter its launch, but the gated tree in the
 wrapper is two buffers deep and the check must be timed again in a K-best layout, where
