@@ -469,7 +469,9 @@ where it differs.
        ``rst_n`` term must hold the read off at the first reset edge, when no flop has a
        known value yet, so it cannot come from a flop. Before placement the net is one
        unbuffered BUFx3, and it carries the CPE's worst path over all paths at the slow
-       corner, -40.8 ps from the ``rst_n`` port with 1,163.6 ps in that buffer. Every
+       corner, -40.8 ps from the ``rst_n`` port with 1,163.6 ps in that buffer. In the
+       CPE netlist of the first version of the flop map ABC gave it one BUFx2 with
+       1,722.2 ps, and the paths from flops through it miss by 121.8 ps. Every
        synchronous reset reaches its flops from the same port, and the reset net is
        buffered as a tree in placement. The QRD must be timed again when it is laid out.
    * - ``fetch_column`` of ``pmd_qrd_step``, the next step's ``serve_column``

@@ -1445,8 +1445,7 @@ output that it checks, in every cycle, to ``trace.txt`` in the run folder.
 ``pmd_top_cpe``      ``pready``, ``pslverr``, every AXI valid and ready (``awvalid``,
                      ``wvalid``, ``bready``, ``arvalid``, ``rready``), ``irq``, and the read
                      data of STATUS. The same traffic as the handset, with every AXI ready
-                     held high and no response offered. The run on the shipped RTL fails
-                     (README, known issue 17).
+                     held high and no response offered.
 ``pmd_dma_syn``      Every AXI valid and ready, ``ring_halt``, ``ring_busy``,
                      ``ring_submit_valid``, ``flush_busy``, ``ch_tvalid``, ``re_tvalid``,
                      ``llr_tready``, ``retired_valid``, ``fault_valid``. 200 idle cycles.
@@ -1528,6 +1527,6 @@ runs check the control outputs only, and an X held in a data path is not reporte
 it reaches one. Neither set of cell models runs the timing checks of the flow's models,
 because Icarus leaves them out unless ``-gspecify`` is given. The cell check drives one
 cell at a time, so the order of events between cells in one time step is compared only
-through the traces of whole netlists. The CPE top has not been synthesized on the shipped
-RTL, so its DMA is run through its wrapper, and the CPE case of ``make gate`` has run at
-RTL only. Results and measured limits are in the README.
+through the traces of whole netlists. The CPE case of ``make gate`` has run at RTL only,
+because the CPE netlist has not been built as block libraries, so the CPE's DMA is run
+through its wrapper. Results and measured limits are in the README.

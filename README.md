@@ -271,15 +271,20 @@ writes the cells, area and macros of each unit to `unit_area.txt` in its build f
 full tops are mapped with the flow's ABC area script (`ABC_AREA=1`), because a handset run
 with the default speed script was still mapping after 1 hour 50 minutes (known issue 1).
 Slack is before placement and with ideal clocks, on data pins, and on paths that do not
-start at `rst_n`, because the reset net is one unbuffered net before placement. Both rows
-are of the shipped RTL. The CPE ran with the slow corner only (`CORNERS=WC`), and its fast
-corner was timed on the same netlist by `make synth-timing SYNTH_TOP=pmd_top_cpe
-CORNERS=BC`.
+start at `rst_n`, because the reset net is one unbuffered net before placement. Every row
+is of the shipped RTL. The first two rows were mapped with the flow's own flop mapping.
+The third was mapped with the first version of `syn/pmd_dff_map.v`, which had the rules
+for plain flops and for a reset over an enable but not for a reset that acts only while
+enabled, so those flops (1,692 of them in the CPE job queue) went through ABC as before.
+Neither top has been synthesized with the current map. The CPE ran with the slow corner
+only (`CORNERS=WC`), and the fast corner of its first netlist was timed on that netlist by
+`make synth-timing SYNTH_TOP=pmd_top_cpe CORNERS=BC`.
 
 | Top | Cells | Area (um^2) | Macros | Worst setup slack, slow corner | Worst hold slack, fast corner | Run time, peak memory | Measured by |
 | --- | ---: | ---: | ---: | --- | --- | --- | --- |
 | `pmd_top_hs` | 2,384,321 | 301,623 | 71 | +480.4 ps | -2.0 ps | 3 h 23 min on the shared machine, 10.4 GB | `make synth SYNTH_TOP=pmd_top_hs ABC_AREA=1` |
 | `pmd_top_cpe` | 3,820,338 | 505,092 | 188 | +403.8 ps | -2.0 ps | 2 h 44 min on the shared 8-core machine (Yosys 2 h 24 min and 8.4 GB), about 13.5 GB in its timing step. The fast-corner run reported its data paths after 13 min and was stopped in its clock-gate check to free memory | `make synth SYNTH_TOP=pmd_top_cpe ABC_AREA=1 CORNERS=WC`, then `make synth-timing SYNTH_TOP=pmd_top_cpe CORNERS=BC` |
+| `pmd_top_cpe`, first version of the flop map | 3,824,599 | 504,834 | 188 | **-121.8 ps**, through the QRD's `output_read` | not run | 2 h 46 min on the shared 8-core machine (Yosys 2 h 29 min and 8.4 GB), 13.5 GB in its timing step | `make synth SYNTH_TOP=pmd_top_cpe ABC_AREA=1 CORNERS=WC` |
 
 The worst setup path of both tops is the APB read data, from input to output, at
 `prdata`. The worst hold path of both at the fast corner ends at a data pin of an LMMSE
@@ -289,7 +294,11 @@ slow corner the same pin has +47.8 ps. Counting the paths from `rst_n`, the CPE'
 setup slack at the slow corner is -40.8 ps. That path runs from the `rst_n` port through the
 QRD's row-store read enable (`output_read`), which is gated with `rst_n` and is one
 unbuffered net with 1,163.6 ps in a single BUFx3 before placement (Timing in the
-microarchitecture document). At the fast corner the CPE has +682.5 ps of setup slack. At the slow corner the enable of
+microarchitecture document). In the CPE netlist of the first version of the flop map,
+`output_read` is one BUFx2 with 1,722.2 ps before placement, and the worst setup paths at
+the slow corner end behind it at the QRD's output register (`out.sigma_e`), -676.9 ps from
+`rst_n` and -121.8 ps from a flop. The map adds no gate to that net, whose buffer is ABC's
+choice. At the fast corner the first CPE netlist has +682.5 ps of setup slack. At the slow corner the enable of
 the K-best clock gate has +2,194.3 ps of setup and +111.5 ps of hold slack in the CPE, and
 its fast-corner check has not been run on the CPE.
 
@@ -383,7 +392,8 @@ ran. Memory is the peak resident size of the largest process.
 | `pmd_regs` and `pmd_job_queue` through `dv/tests/unit/pmd_job_queue_tb.sv` with the CPE's parameters and `ABC_AREA=1` (2,982 flops) | from X, 1 reset cycle, 200 idle cycles, an APB read and an APB write, primitive netlist | every control output known for the 214 cycles after reset, STATUS reads 0 | synthesis 71 s and 0.40 GB, each Icarus step under 2 s and 0.08 GB | `make synth SYNTH_TOP=pmd_job_queue_tb SYNTH_PARAMS="CPE 1" ABC_AREA=1 SYNTH_FILES="rtl/pmd_pkg.sv rtl/pmd_ctrl_if.sv rtl/pmd_abort_if.sv rtl/pmd_job_if.sv rtl/pmd_table_if.sv rtl/pmd_ring_if.sv rtl/pmd_status_if.sv rtl/pmd_fault_if.sv rtl/pmd_desc_check.sv rtl/pmd_job_queue.sv rtl/pmd_regs.sv dv/tests/unit/pmd_job_queue_tb.sv"`, then `make gate-x GATE_TOP=pmd_job_queue_tb` |
 | the same with the flow's own flop mapping (`DFF_MAP_FILE=` on the synthesis command, `SYNTH_NAME=pmd_job_queue_tb_flow_map`) | the same | failed as the CPE top did before the flop map: STATUS read `000000X0` and `irq` was unknown in the 7 cycles after IRQ_ENABLE was written | synthesis 101 s and 0.38 GB | `make gate-x GATE_TOP=pmd_job_queue_tb GATE_NETLIST=build/syn/pmd_job_queue_tb_flow_map/results/asap7/pmd_job_queue_tb/base/1_2_yosys.v` |
 | `pmd_top_hs` with `ABC_AREA=1`, shipped RTL (2,384,250 cells of 69 types with 71 macros) | from X, 1 reset cycle, 200 idle cycles, an APB read and an APB write, primitive netlist | every control output known for the 214 cycles after reset | 5 min 19 s: rewrite 73 s, compile 140 s and 6.8 GB, run 104 s and 1.8 GB | `make gate-x GATE_TOP=pmd_top_hs` after `make synth SYNTH_TOP=pmd_top_hs ABC_AREA=1` |
-| `pmd_top_cpe` with `ABC_AREA=1`, shipped RTL (3,820,338 cells of 71 types with 188 macros) | from X, 1 reset cycle, 200 idle cycles, an APB read and an APB write, primitive netlist | **failed**: every control output known through the idle cycles, but STATUS read `000000X0` (bit 6, the top bit of the slots in use) and `irq` was unknown in the 7 cycles after IRQ_ENABLE was written (known issue 17) | 20 min: rewrite 150 s, compile 875 s and 11.2 GB, run 172 s and 3.0 GB | `make gate-x GATE_TOP=pmd_top_cpe` after `make synth SYNTH_TOP=pmd_top_cpe ABC_AREA=1 CORNERS=WC` |
+| `pmd_top_cpe` with `ABC_AREA=1`, shipped RTL, the flow's own flop mapping (3,820,338 cells of 71 types with 188 macros) | from X, 1 reset cycle, 200 idle cycles, an APB read and an APB write, primitive netlist | **failed**: every control output known through the idle cycles, but STATUS read `000000X0` (bit 6, the top bit of the slots in use) and `irq` was unknown in the 7 cycles after IRQ_ENABLE was written (Flop mapping in the microarchitecture document) | 20 min: rewrite 150 s, compile 875 s and 11.2 GB, run 172 s and 3.0 GB | `make gate-x GATE_TOP=pmd_top_cpe` after `make synth SYNTH_TOP=pmd_top_cpe ABC_AREA=1 CORNERS=WC` |
+| `pmd_top_cpe` with `ABC_AREA=1`, shipped RTL, the first version of the flop map (3,824,599 cells of 69 types with 188 macros) | the same | every control output known for the 214 cycles after reset, STATUS reads 0 | 8 min: rewrite 82 s, compile 245 s and 11.2 GB, run 152 s and 3.0 GB | `make gate-x GATE_TOP=pmd_top_cpe` after `make synth SYNTH_TOP=pmd_top_cpe ABC_AREA=1 CORNERS=WC` |
 | the handset netlist, built as block libraries | `test_top_hs[lmmse_then_kbest16]` in Verilator | passed: 4 frames bit-exact, detectors LMMSE, LMMSE, K-best, K-best, registers and completion records equal | 50 min 13 s with 34 of its libraries reused from a run on an earlier netlist, 1.90 GB (the `pmd_mve` block) | `make gate GATE_TOP=pmd_top_hs GATE_JOBS=7 GATE_CELLS_AT_ONCE=200000` |
 | a copy of the same with one cell of the LLR output changed (`AO21x1` to `OA21x2` at `llr_tdata[59]`), a deliberate test fault | the same | failed as it must: 4 frames differ | 5 min 17 s, 0.57 GB | the same, with `GATE_NETLIST` naming the copy |
 | `pmd_dma` through `syn/pmd_dma_syn.sv`, built as 4 block libraries, on the netlist of the flow's own flop mapping (52,839 cells) | the 17 DMA cases | 17 passed | 14 min 24 s, 0.40 GB | `PMD_GATE_BLOCKS=1 make gate GATE_TOP=pmd_dma_syn GATE_JOBS=2` |
@@ -423,52 +433,61 @@ handset does not compile with the flow's models in the memory allowed.
 
 The test suite passes with these items open. Each has its reason.
 
-1. Both full tops meet setup before placement on every path that does not start at
-   `rst_n`, but only with the flow's ABC area script (`ABC_AREA=1`), because a handset run
-   with the default speed script was still in ABC after 1 hour 50 minutes. The CPE has
-   +403.8 ps at the slow corner. Counting the paths from `rst_n`, the CPE misses setup by
-   40.8 ps before placement, through the QRD's row-store read enable, which is gated with
-   `rst_n` so that it holds at the first reset edge and is one unbuffered net until
-   placement (Timing in the microarchitecture document). Both tops miss hold by 2.0 ps at
-   the fast corner at a data pin of an LMMSE LLR store macro, before any clock tree or
-   hold repair. The CPE's timing step needs about 13.5 GB with the slow corner alone, so
-   its fast corner is timed in a second run (`make synth-timing SYNTH_TOP=pmd_top_cpe
-   CORNERS=BC`). Neither top has been placed (known issues 2 and 15).
+1. With the flow's own flop mapping, both full tops meet setup before placement on every
+   path that does not start at `rst_n`, but only with the flow's ABC area script
+   (`ABC_AREA=1`), because a handset run with the default speed script was still in ABC
+   after 1 hour 50 minutes. The CPE has +403.8 ps at the slow corner. Counting the paths
+   from `rst_n`, the CPE misses setup by 40.8 ps before placement, through the QRD's
+   row-store read enable (`output_read`), which is gated with `rst_n` so that it holds at
+   the first reset edge and is one unbuffered net until placement (Timing in the
+   microarchitecture document). The CPE netlist of the first version of the flop map
+   misses setup at the slow corner by 121.8 ps from a flop and by 676.9 ps from `rst_n`,
+   both through that net, which ABC gave a smaller buffer (1,722.2 ps in one BUFx2). Both
+   tops miss hold by 2.0 ps at the fast corner at a data pin of an LMMSE LLR store macro,
+   before any clock tree or hold repair. The CPE's timing step needs about 13.5 GB with the
+   slow corner alone, so its fast corner is timed in a second run (`make synth-timing
+   SYNTH_TOP=pmd_top_cpe CORNERS=BC`), which has not been run on the second netlist.
+   Neither top has been synthesized with the current flop map, and neither has been
+   placed (known issues 2 and 15).
 2. Layout: `pmd_select`, the register file with the job queue, one RAM wrapper on four
    macros, `pmd_re_issue` with the eight macros of its RE buffer, the K-best clock gate,
    one QRD tree level, the QRD row store, the R inversion's scale, one K-best sorter
    engine and the K-best row store of layer 0 have been laid out (see the layout table).
    The RE issue is the only unit with macros and logic together that has been routed
-   whole. `pmd_qrd`, `pmd_kbest`, `pmd_mve`, `pmd_pack`, `pmd_lmmse_llr`, `pmd_rinv`,
-   `pmd_ingest`, `pmd_list_llr` and the CPE's `pmd_dma` and `pmd_select` have not been
-   laid out whole. The K-best expander and the R inversion's back substitution have been
-   synthesized through their wrappers but not laid out, the R inversion's filter layout
-   was stopped in detailed routing to free memory and has no result, and the gate-level
-   simulation of a routed netlist has not been run. The wrappers put a flop where the
-   neighbouring logic drives a unit, so paths through that logic are not laid out: the
-   K-best row store's write data, which in the design includes a 16 x 16 pivot square with
-   no register after it, and the level logic in front of the expander. The QRD row store
+   whole, and only with the flow's own flop mapping. With the flop map its first run
+   stopped in clock-tree synthesis, where detailed placement could not place one clock
+   buffer, on a netlist of an earlier version of the map that has since been changed, and
+   its second run was stopped to free memory. `pmd_qrd`, `pmd_kbest`, `pmd_mve`,
+   `pmd_pack`, `pmd_lmmse_llr`, `pmd_rinv`, `pmd_ingest`, `pmd_list_llr` and the CPE's
+   `pmd_dma` and `pmd_select` have not been laid out whole. The CPE selector through its
+   test top has 9,770 pins, more than the 5,724 pin positions of a die at 30 %
+   utilization, and its run at 9 % was stopped in global routing to free memory. The
+   K-best expander and the R inversion's back substitution have been synthesized through
+   their wrappers but not laid out, the R inversion's filter layout was stopped in
+   detailed routing to free memory and has no result, and the gate-level simulation of a
+   routed netlist has not been run. The wrappers put a flop where the neighbouring logic
+   drives a unit, so paths through that logic are not laid out: the K-best row store's
+   write data, which in the design includes a 16 x 16 pivot square with no register after
+   it, and the level logic in front of the expander. The QRD row store
    (`syn/pmd_ram_1r1w_syn.sv` at the CPE's 32 x 579) misses hold at the fast corner by
    5.9 ps at a write-data pin of a macro. It missed by 0.5 ps after two attempts with the
-   flow's own flop mapping, and by 5.9 ps when rerun with the flop map (Flop mapping in
-   the microarchitecture document). With a 10 ps repair margin (`HOLD_SLACK_MARGIN=10`)
-   its repair stopped at the flow's buffer limit after 830 buffers, as it did after 847
-   with 5 ps. The K-best row store of layer 0 missed by 4.6 ps and, with the flop map, by
-   6.9 ps at a macro pin, and it routes clean with the 10 ps margin (+3.0 ps). The QRD
-   row store's earlier runs stopped in clock-tree synthesis because the constraints timed
-   every port from the ideal clock while the input flops sat behind 222 to 301 ps (slow
-   corner) and 135 to 198 ps (fast corner) of clock tree. The ports are now timed from the clock pin of one register
-   of the block. The macros need 50 ps of hold, and the tree reaches them after the flops
-   that drive them, so the repair adds hold buffers on estimated parasitics (827 in the
-   QRD row store), the last time after global routing, and a pin can end a few ps short
-   after detailed routing moves the clock arrivals. With a 5 ps repair margin
-   (`HOLD_SLACK_MARGIN=5`) the QRD row store's repair stopped at the flow's buffer limit
-   after 847 buffers. Clocking the macros ahead of the registers (`-delay_buffer_derate 0`
-   through `CTS_ARGS`) has not been tried. The register that the ports are timed from is
-   the first that the tool lists, so the port model is off by up to the block's own skew
-   (44 and 37 ps in the QRD row store), and no clock uncertainty is set. The runs of the
-   register file with the job queue and of the QRD tree level were timed with the ports
-   against the clock port and have not been rerun.
+   flow's own flop mapping, and by 5.9 ps when rerun with the flop map. With a 10 ps
+   repair margin (`HOLD_SLACK_MARGIN=10`) its repair stopped at the flow's buffer limit
+   after 830 buffers, as it did after 847 with 5 ps. The K-best row store of layer 0
+   missed by 4.6 ps and, with the flop map, by 6.9 ps at a macro pin, and it routes clean
+   with the 10 ps margin (+3.0 ps). The QRD row store's earlier runs stopped in clock-tree
+   synthesis because the constraints timed every port from the ideal clock while the
+   input flops sat behind 222 to 301 ps (slow corner) and 135 to 198 ps (fast corner) of
+   clock tree. The ports are now timed from the clock pin of one register of the block.
+   The macros need 50 ps of hold, and the tree reaches them after the flops that drive
+   them, so the repair adds hold buffers on estimated parasitics (827 in the QRD row
+   store), the last time after global routing, and a pin can end a few ps short after
+   detailed routing moves the clock arrivals. Clocking the macros ahead of the registers
+   (`-delay_buffer_derate 0` through `CTS_ARGS`) has not been tried. The register that
+   the ports are timed from is the first that the tool lists, so the port model is off by
+   up to the block's own skew (44 and 37 ps in the QRD row store), and no clock
+   uncertainty is set. The rows that were not run with the flop map are named above the
+   layout table.
 3. Arrays above 4,096 bits are on the ASAP7 fakeregfile macros, but the
    packer's group fields, the RE issue's context copy and the narrower K-best row stores
    stay in flops because each is 4,096 bits or fewer (see Storage in the
@@ -590,26 +609,31 @@ The test suite passes with these items open. Each has its reason.
     they drive those enables from bench inputs that are idle in reset. Neither the checker
     nor the monitor judges an edge at time 0, which Verilator can take from a random clock
     of 1 before a unit bench starts its clock.
-17. The synthesized handset netlist passes `make gate-x`: started from X, every control
-    output is known from the first cycle after one reset edge, through 200 idle cycles, an
-    APB read and an APB write. The run uses the primitive netlist, whose cells are checked
-    one by one against the flow's models, and the whole traces of both cell sets have been
-    compared on the DMA and RE issue netlists only. The check holds reset for one edge,
-    because the specification gives no reset length, and it covers control outputs only,
-    so `llr_tdata`, `llr_tlast` and `llr_tuser` stay X while `llr_tvalid` is low. The same
+17. Both synthesized tops pass `make gate-x`: started from X, every control output is
+    known from the first cycle after one reset edge, through 200 idle cycles, an APB read
+    and an APB write. The handset netlist is of the flow's own flop mapping and the CPE
+    netlist of the first version of the flop map. Neither top has been run with the
+    current map, which adds the rules for a reset that acts only while enabled. The CPE
+    netlist of the flow's own mapping failed the run: ABC had merged the reset of the job
+    queue's release pointer into a multiplexer selected by its own wrap bit, so STATUS
+    read an unknown slot count (Flop mapping in the microarchitecture document). The job
+    queue wrapper with the CPE's parameters shows that failure in a few minutes and passes
+    with the map. The runs use the primitive netlist, whose cells are checked one by one
+    against the flow's models, and the whole traces of both cell sets have been compared
+    on the DMA and RE issue netlists only. The check holds reset for one edge, because the
+    specification gives no reset length, and it covers control outputs only, so
+    `llr_tdata`, `llr_tlast` and `llr_tuser` stay X while `llr_tvalid` is low. In the CPE
+    job queue, 76 flops whose enable depends on their own output have a reset term built
+    by ABC through that output, and they reset in the run all the same. The handset
     netlist passes `make gate` with `test_top_hs[lmmse_then_kbest16]`. Verilator needs
-    about 21 kB a cell, about 50 GB for the handset netlist built flat (an extrapolation),
-    so `make gate` builds it as 82 block libraries, one per kept module of 10,000 cells or
-    more, and the nets between blocks pass through the libraries' DPI wrappers rather than
-    being simulated as wires. The run took 50 minutes with 34 libraries reused from an
-    earlier netlist, and a build from scratch has not been timed. Neither run has a routed
-    netlist or delays. The CPE netlist fails `make gate-x`: after one reset edge and 200
-    idle cycles, bit 2 of the job queue's slot count (`ctrl.slots_used`) and of its
-    completion level (`ctrl.completion_level`) are unknown, so STATUS reads an unknown
-    slot count and `irq` is unknown once IRQ_ENABLE is written. Bits 1 and 0 are known,
-    and the handset, whose job queue has no DMA logic, passes. The control state behind
-    these bits has not been found, and no RTL has been changed for it. `make gate` has not
-    been run on the CPE netlist.
+    about 21 kB a cell, about 50 GB for the handset netlist and 80 GB for the CPE netlist
+    built flat (an extrapolation), so `make gate` builds a top as block libraries, one per
+    kept module of 10,000 cells or more, and the nets between blocks pass through the
+    libraries' DPI wrappers rather than being simulated as wires. The handset run took 50
+    minutes with 34 libraries reused from an earlier netlist, and a build from scratch has
+    not been timed. `make gate` has not been run on the CPE netlist, so the CPE's DMA runs
+    its unit tests at gate level through its wrapper (17 cases) and the CPE top runs at
+    RTL only. Neither run has a routed netlist or delays.
 18. The K-best clock gate opens for a K-best group at the R inversion's input, 75 to 78
     cycles in the handset and 273 to 280 in the CPE before the group's parameter
     broadcast, so the gated domain is clocked with nothing to do for that time (design
