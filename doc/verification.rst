@@ -1121,23 +1121,23 @@ and prints the log of each background step once it has waited for it, lint and e
 after the coverage step and the proofs at the end. Every step prints the seconds since the
 start of the run.
 
-The last run passed in 1,313 s (21 minutes 53 seconds) against the 30 minutes aimed at,
-on a clean clone with an empty HOME and an empty compiler cache, on the 8-core machine
-with little else running. The run before it took 1,951 s while two layouts and a
-gate-level compile ran beside it.
+The last run passed in 1,140 s (19 minutes) against the 30 minutes aimed at, on a clean
+clone with an empty HOME and an empty compiler cache, on the 8-core machine while one
+layout ran beside it. Runs of the same suite earlier took 1,313 s with little else running
+and 1,951 s beside two layouts and a gate-level compile.
 
 ==================================== ======== ==========================================
 Step                                 Time     Result
 ==================================== ======== ==========================================
-Packages and tool check              4 s
-``make lint``, in the background     79 s     PASS
-``make elab``, in the background     162 s    PASS
-``make coverage`` (6 test jobs)      772 s    411 passed and 2 known issues (XFAIL),
+Packages and tool check              3 s
+``make lint``, in the background     58 s     PASS
+``make elab``, in the background     148 s    PASS
+``make coverage`` (6 test jobs)      701 s    411 passed and 2 known issues (XFAIL),
                                               91.9 % lines, 92.2 % branches, 153 of 153
                                               required cover points. The build pass took
-                                              484 s and the test pass 275 s
-``make mutants``                     537 s    31 killed, 6 proved, 1 waived
-``make formal``, in the background   402 s    21 tasks PASS, done during the coverage step
+                                              448 s and the test pass 242 s
+``make mutants``                     426 s    31 killed, 6 proved, 1 waived
+``make formal``, in the background   385 s    21 tasks PASS, done during the coverage step
 ==================================== ======== ==========================================
 
 An earlier run, before the builds were shared, took 44 minutes 27 seconds, 1,652 s of it in ``make

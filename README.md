@@ -160,19 +160,19 @@ and have not been rerun.
 Layout through the stock flow, with the same configuration and constraints. The port
 delays are timed from the clock pin of one register of the block (Port constraints in the
 microarchitecture document), and flops are mapped through `syn/pmd_dff_map.v` (Flop
-mapping in the same document). The rows of the RAM wrapper, the clock gate, the two row
-stores and the R inversion's scale were run so, with three flow threads (the RAM wrapper
-with two), in 5 to 25 minutes and at most 3.8 GB. The `pmd_select` row was run with an
+mapping in the same document). The rows of the register file with the job queue, the RAM
+wrapper, the clock gate, the two row stores and the R inversion's scale were run so, with
+three flow threads (the RAM wrapper with two), in 5 to 48 minutes and at most 5.7 GB. The `pmd_select` row was run with an
 earlier version of the map, which left its 3 flops whose reset acts only while enabled to
 ABC (74 minutes, 5.3 GB). The rows of `pmd_re_issue`, the K-best sorter engine and the
 QRD tree level were run with the flow's own flop mapping, which put each synchronous reset
-into the logic in front of its flop, and the rows of `pmd_regs` with `pmd_job_queue` and
-of the QRD tree level also with the ports timed from the clock port.
+into the logic in front of its flop, and the row of the QRD tree level also with the ports
+timed from the clock port.
 
 | Unit | Cells | Router DRC | Setup slack slow / fast | Hold slack slow / fast | Command |
 | --- | --- | --- | --- | --- | --- |
 | `pmd_select` (handset) | 10,103 | 0, no unrouted net | +327.4 / +1,045.9 ps | +101.9 / +44.7 ps | `make pnr SYNTH_TOP=pmd_select_tb CORE_UTILIZATION=30 SYNTH_FILES="rtl/pmd_pkg.sv rtl/pmd_qrd_out_if.sv rtl/pmd_table_if.sv rtl/pmd_select.sv dv/tests/unit/pmd_select_tb.sv"` |
-| `pmd_regs` and `pmd_job_queue` (handset) | 11.8k | 0, no unrouted net | +151 / +578 ps | +37 / +39 ps | `make pnr SYNTH_TOP=pmd_job_queue_tb CORE_UTILIZATION=30` |
+| `pmd_regs` and `pmd_job_queue` (handset) | 15,540 | 0, no unrouted net | +136.2 / +519.2 ps | +104.1 / +51.5 ps | `make pnr SYNTH_TOP=pmd_job_queue_tb CORE_UTILIZATION=30 SYNTH_FILES="rtl/pmd_pkg.sv rtl/pmd_ctrl_if.sv rtl/pmd_abort_if.sv rtl/pmd_job_if.sv rtl/pmd_table_if.sv rtl/pmd_ring_if.sv rtl/pmd_status_if.sv rtl/pmd_fault_if.sv rtl/pmd_desc_check.sv rtl/pmd_job_queue.sv rtl/pmd_regs.sv dv/tests/unit/pmd_job_queue_tb.sv"` |
 | `pmd_ram_1r1w`, 256 x 128 on four fakeregfile 128x64 | 301 and 4 macros | 0, no unrouted net | +1,162.2 / +1,394.7 ps | +122.9 / +76.3 ps | `make pnr SYNTH_TOP=pmd_ram_1r1w SYNTH_PARAMS="DEPTH 256 WIDTH 128" SYNTH_NAME=pmd_ram_1r1w_macro` |
 | `pmd_re_issue` (handset), RE buffer on eight fakeregfile 128x64 | 7,875 (10,411 placed) and 8 macros | 0, no unrouted net | +833.0 / +1,262.1 ps | +58.0 / +26.2 ps | `make pnr SYNTH_TOP=pmd_re_issue_syn CORE_UTILIZATION=20` |
 | K-best clock gate, `pmd_kbest_gate` and `pmd_clock_gate`, with the enable from a flop | 232 | 0, no unrouted net | +1,511.8 / +1,585.5 ps | +56.9 / +28.4 ps | `make pnr SYNTH_TOP=pmd_clock_gate_syn SYNTH_FILES="rtl/pmd_pkg.sv rtl/pmd_grp_info_if.sv rtl/pmd_kbest_gate.sv rtl/pmd_clock_gate.sv syn/pmd_clock_gate_syn.sv"` |
