@@ -162,12 +162,12 @@ delays are timed from the clock pin of one register of the block (Port constrain
 microarchitecture document), and flops are mapped through `syn/pmd_dff_map.v` (Flop
 mapping in the same document). The rows of the register file with the job queue, the RAM
 wrapper, the clock gate, the two row stores and the R inversion's scale were run so, with
-three flow threads (the RAM wrapper with two), in 5 to 48 minutes and at most 5.7 GB. The `pmd_select` row was run with an
-earlier version of the map, which left its 3 flops whose reset acts only while enabled to
-ABC (74 minutes, 5.3 GB). The rows of `pmd_re_issue`, the K-best sorter engine and the
-QRD tree level were run with the flow's own flop mapping, which put each synchronous reset
-into the logic in front of its flop, and the row of the QRD tree level also with the ports
-timed from the clock port.
+three flow threads (the RAM wrapper with two), in 5 to 48 minutes and at most 5.7 GB. The
+`pmd_select` row was run with an earlier version of the map, which left its 3 flops whose
+reset acts only while enabled to ABC (74 minutes, 5.3 GB). The rows of `pmd_re_issue`, the
+K-best sorter engine and the QRD tree level were run with the flow's own flop mapping,
+which put each synchronous reset into the logic in front of its flop, and the row of the
+QRD tree level also with the ports timed from the clock port.
 
 | Unit | Cells | Router DRC | Setup slack slow / fast | Hold slack slow / fast | Command |
 | --- | --- | --- | --- | --- | --- |
