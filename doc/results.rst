@@ -93,13 +93,6 @@ pins count the ports of the top that was synthesized.
        rtl/pmd_release_if.sv rtl/pmd_abort_if.sv rtl/pmd_ram_1r1w_tile.sv
        rtl/pmd_ram_1r1w.sv rtl/pmd_pack_convert.sv rtl/pmd_pack_drain.sv
        rtl/pmd_pack.sv dv/tests/unit/pmd_pack_tb.sv"``
-   * - ``pmd_select`` (CPE), through ``syn/pmd_select_cpe_syn.sv``
-     - 49,455 (33,754 in the selector), 10,087 um^2, 70 pins
-     - +791.7 ps
-     - Map
-     - ``make synth SYNTH_TOP=pmd_select_cpe_syn SYNTH_FILES="rtl/pmd_pkg.sv
-       rtl/pmd_qrd_out_if.sv rtl/pmd_table_if.sv rtl/pmd_select.sv
-       syn/pmd_select_cpe_syn.sv"``
 
 ``pmd_dma`` has interface ports, so it is synthesized through a flat-port wrapper in
 ``syn/``, with the DMA files of ``rtl/pmd_cpe.f`` and the package and interfaces that they
@@ -258,6 +251,16 @@ microarchitecture document).
      - Within 5 to 48 min and 5.7 GB, three flow threads
      - ``make pnr SYNTH_TOP=pmd_rinv_scale_syn CORE_UTILIZATION=30
        SYNTH_FILES="rtl/pmd_pkg.sv rtl/pmd_rinv_scale.sv syn/pmd_rinv_scale_syn.sv"``
+   * - ``pmd_select`` (CPE), through the pin-limited ``syn/pmd_select_cpe_syn.sv``
+     - 49,455 (52,595 placed)
+     - 0, no unrouted net
+     - +537.9 / +1,527.0 ps
+     - +51.0 / +19.1 ps
+     - Map
+     - 65 min, 20.4 GB, three flow threads
+     - ``make pnr FLOW_CORES=3 SYNTH_TOP=pmd_select_cpe_syn CORE_UTILIZATION=30
+       SYNTH_FILES="rtl/pmd_pkg.sv rtl/pmd_qrd_out_if.sv rtl/pmd_table_if.sv
+       rtl/pmd_select.sv syn/pmd_select_cpe_syn.sv"``
 
 Every RAM in the rows marked "macro inputs from latches" is fed through the latches of
 ``pmd_ram_1r1w`` (Timing in the microarchitecture document). The setup slack at a latch
@@ -309,7 +312,7 @@ The table below gives how far each unit has been laid out.
      - Synthesized whole (Synthesis of units), not laid out
      - Their test tops
    * - ``pmd_select`` (CPE)
-     - Synthesized whole through a pin-limited wrapper, not laid out
+     - Whole, through a pin-limited wrapper that shifts the inputs in and folds the outputs
      - ``syn/pmd_select_cpe_syn.sv``
    * - ``pmd_dma``
      - Synthesized (Synthesis of units), not laid out

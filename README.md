@@ -151,9 +151,10 @@ The test suite passes with these items open. Each has its reason.
    at both corners: the selector (handset), the register file with the job queue, the RE
    issue, a `pmd_ram_1r1w` of 256 x 128, the K-best clock gate, the QRD's tree level and
    row store, the K-best expander, sorter engine and row store, and the R inversion's back
-   substitution, filter and scale. Not laid out: `pmd_mve`, `pmd_lmmse_llr`,
-   `pmd_list_llr`, `pmd_pack`, `pmd_dma` and the CPE selector, whose ports do not fit its
-   die and which has a pin-limited wrapper that has been synthesized only. Two layouts of
+   substitution, filter and scale, and the CPE selector through a pin-limited wrapper,
+   because its ports do not fit its die. Not laid out: `pmd_mve`, `pmd_lmmse_llr`,
+   `pmd_list_llr`, `pmd_pack` and `pmd_dma`. Detailed routing of the CPE selector
+   (49,455 cells) took 20.4 GB, so these units are laid out one at a time. Two layouts of
    `pmd_ingest` through its test top (40,566 cells) did not finish: the first was stopped
    for memory in detailed routing at 20 % (10.5 GB) beside two full-top syntheses, and the
    second, with two flow threads, for time in the first pass of detailed routing at 80 %,
