@@ -60,13 +60,6 @@ pins count the ports of the top that was synthesized.
        rtl/pmd_ram_1r1w_tile.sv rtl/pmd_ram_1r1w.sv rtl/pmd_ingest_skid.sv
        rtl/pmd_ingest_fault.sv rtl/pmd_normalize.sv rtl/pmd_ingest.sv
        rtl/pmd_re_issue.sv dv/tests/unit/pmd_ingest_tb.sv"``
-   * - ``pmd_mve`` (handset), through its test top
-     - 49,930 and 16 fakeregfile 32x46, 7,828 um^2, 971 pins
-     - +785.5 ps
-     - Map, RTL before the sigma precision change
-     - ``make synth SYNTH_TOP=pmd_mve_tb SYNTH_FILES="rtl/pmd_pkg.sv rtl/pmd_re_if.sv
-       rtl/pmd_grp_param_if.sv rtl/pmd_vec_if.sv rtl/pmd_ram_1r1w_tile.sv
-       rtl/pmd_ram_1r1w.sv rtl/pmd_mve.sv dv/tests/unit/pmd_mve_tb.sv"``
    * - ``pmd_lmmse_llr`` (handset), through its test top
      - 52,625 and 5 fakeregfile 32x46, 6,923 um^2, 1,052 pins
      - +789.7 ps
@@ -261,6 +254,18 @@ microarchitecture document).
      - ``make pnr FLOW_CORES=3 SYNTH_TOP=pmd_select_cpe_syn CORE_UTILIZATION=30
        SYNTH_FILES="rtl/pmd_pkg.sv rtl/pmd_qrd_out_if.sv rtl/pmd_table_if.sv
        rtl/pmd_select.sv syn/pmd_select_cpe_syn.sv"``
+   * - ``pmd_mve`` (handset), through its test top, 971 pins, 16 fakeregfile 32x46 with
+       macro inputs from latches
+     - 50,090 (53,723 placed) and 16 macros
+     - 0, no unrouted net
+     - +490.4 / +864.5 ps
+     - +49.7 / +22.5 ps
+     - Map
+     - 48 min, 16.0 GB, three flow threads
+     - ``make pnr FLOW_CORES=3 SYNTH_TOP=pmd_mve_tb CORE_UTILIZATION=30
+       SYNTH_FILES="rtl/pmd_pkg.sv rtl/pmd_re_if.sv rtl/pmd_grp_param_if.sv
+       rtl/pmd_vec_if.sv rtl/pmd_ram_1r1w_tile.sv rtl/pmd_ram_1r1w.sv rtl/pmd_mve.sv
+       dv/tests/unit/pmd_mve_tb.sv"``
 
 Every RAM in the rows marked "macro inputs from latches" is fed through the latches of
 ``pmd_ram_1r1w`` (Timing in the microarchitecture document). The setup slack at a latch
@@ -308,7 +313,10 @@ The table below gives how far each unit has been laid out.
        the first pass of detailed routing at 80 %, with 5,462 violations open and 14.2 GB
        in use
      - ``dv/tests/unit/pmd_ingest_tb.sv``
-   * - ``pmd_mve``, ``pmd_lmmse_llr``, ``pmd_list_llr``, ``pmd_pack``
+   * - ``pmd_mve``
+     - Whole
+     - ``dv/tests/unit/pmd_mve_tb.sv``
+   * - ``pmd_lmmse_llr``, ``pmd_list_llr``, ``pmd_pack``
      - Synthesized whole (Synthesis of units), not laid out
      - Their test tops
    * - ``pmd_select`` (CPE)

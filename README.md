@@ -151,8 +151,8 @@ The test suite passes with these items open. Each has its reason.
    at both corners: the selector (handset), the register file with the job queue, the RE
    issue, a `pmd_ram_1r1w` of 256 x 128, the K-best clock gate, the QRD's tree level and
    row store, the K-best expander, sorter engine and row store, and the R inversion's back
-   substitution, filter and scale, and the CPE selector through a pin-limited wrapper,
-   because its ports do not fit its die. Not laid out: `pmd_mve`, `pmd_lmmse_llr`,
+   substitution, filter and scale, `pmd_mve`, and the CPE selector through a pin-limited
+   wrapper, because its ports do not fit its die. Not laid out: `pmd_lmmse_llr`,
    `pmd_list_llr`, `pmd_pack` and `pmd_dma`. Detailed routing of the CPE selector
    (49,455 cells) took 20.4 GB, so these units are laid out one at a time. Two layouts of
    `pmd_ingest` through its test top (40,566 cells) did not finish: the first was stopped
