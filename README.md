@@ -160,7 +160,12 @@ The test suite passes with these items open. Each has its reason.
    second, with two flow threads, for time in the first pass of detailed routing at 80 %,
    with 5,462 violations still open and 14.2 GB in use. Both tops meet setup and hold at
    both corners before placement only, with ideal clocks and no clock uncertainty set in
-   any run.
+   any run. Some paths inside laid-out units have therefore been timed before placement
+   only: the QRD's R, Q1H and permutation, which go from the row-store macro outputs
+   through the permutation select into the selector's first stage with no flop between,
+   the CPE's K-best expander of level 0 (15 interference terms against the 7 of the
+   handset's, which was laid out), and the R inversion's own input stage (the sigma
+   square and the reciprocal request select).
 2. The K-best row stores run on the gated K-best clock and are written from flops of the
    R inversion on the free-running clock, through a 16 x 16 pivot square with no register
    after it. The hold check at their input latches therefore depends on the clock gate's
