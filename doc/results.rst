@@ -217,6 +217,18 @@ microarchitecture document).
        SYNTH_PARAMS="DEPTH 32 WIDTH 159" SYNTH_NAME=pmd_kbest_rows
        SYNTH_FILES="rtl/pmd_pkg.sv rtl/pmd_ram_1r1w_tile.sv rtl/pmd_ram_1r1w.sv
        syn/pmd_ram_1r1w_syn.sv"``
+   * - K-best row store of layer 0 (handset) behind the K-best clock gate, 32 x 159 on 4
+       fakeregfile 32x46, macro inputs from latches, written through the pivot square
+     - 2,618 (3,751 placed) and 4 macros
+     - 0, no unrouted net
+     - +0.0 / +551.2 ps
+     - +38.1 / +22.8 ps
+     - Map
+     - 13 min, 2.0 GB, one flow thread
+     - ``make pnr FLOW_CORES=1 SYNTH_TOP=pmd_kbest_rows_gate_syn CORE_UTILIZATION=30
+       SYNTH_FILES="rtl/pmd_pkg.sv rtl/pmd_grp_info_if.sv rtl/pmd_kbest_gate.sv
+       rtl/pmd_clock_gate.sv rtl/pmd_ram_1r1w_tile.sv rtl/pmd_ram_1r1w.sv
+       syn/pmd_kbest_rows_gate_syn.sv"``
    * - Back substitution of the R inversion (handset)
      - 35,422 (37,418 placed)
      - 0, no unrouted net
@@ -273,6 +285,12 @@ input is taken at the latch's opening edge, the falling edge, before any borrowi
 understates the margin. The RE issue's worst setup path at both corners is of that kind,
 from the abort input port through the bank select to a read-enable latch.
 
+The gated row store's slow-corner setup figure is at a latch input that borrows 156.2 ps
+through the pivot square, and that path meets setup at the macro pin by +884.7 ps. Its
+clock tree was balanced with four delay buffers on the free-running side, so the flops
+that write the row see the clock at 126 ps and the latches at 139 ps at the fast corner,
+and the latch inputs meet hold by +27.6 ps with no hold buffer.
+
 The table below gives how far each unit has been laid out.
 
 .. list-table::
@@ -302,8 +320,8 @@ The table below gives how far each unit has been laid out.
      - ``syn/pmd_rinv_scale_syn.sv``, ``syn/pmd_rinv_filter_syn.sv``,
        ``syn/pmd_rinv_backsub_syn.sv``
    * - ``pmd_kbest``
-     - By sub-module: the expander, one sorter engine and the row store of layer 0
-       routed clean
+     - By sub-module: the expander, one sorter engine and the row store of layer 0, alone
+       and behind the clock gate, routed clean
      - ``syn/pmd_kbest_sorter_syn.sv``, ``syn/pmd_ram_1r1w_syn.sv``,
        ``syn/pmd_kbest_expand_syn.sv``
    * - ``pmd_ingest``
@@ -375,6 +393,11 @@ except the QRD row store, which has the CPE's size. The wrapper itself comes las
    * - ``syn/pmd_kbest_sorter_syn.sv``
      - One sorter engine of level 0, the level with the longest paths and the widest path
      - ``rtl/pmd_kbest_sorter.sv``
+   * - ``syn/pmd_kbest_rows_gate_syn.sv``
+     - Row store of layer 0 on the gated clock behind ``pmd_kbest_gate`` and
+       ``pmd_clock_gate``, written through the pivot square as in ``pmd_kbest``
+     - ``rtl/pmd_grp_info_if.sv rtl/pmd_kbest_gate.sv rtl/pmd_clock_gate.sv
+       rtl/pmd_ram_1r1w_tile.sv rtl/pmd_ram_1r1w.sv``
    * - ``syn/pmd_select_cpe_syn.sv``
      - Selector at the CPE's size, with its inputs shifted in and its outputs folded onto
        70 pins

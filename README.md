@@ -150,7 +150,7 @@ The test suite passes with these items open. Each has its reason.
    yet (results document, Layout). Routed clean, with no DRC violation and positive slack
    at both corners: the selector (handset), the register file with the job queue, the RE
    issue, a `pmd_ram_1r1w` of 256 x 128, the K-best clock gate, the QRD's tree level and
-   row store, the K-best expander, sorter engine and row store, and the R inversion's back
+   row store, the K-best expander, sorter engine and row store (also behind the clock gate), and the R inversion's back
    substitution, filter and scale, `pmd_mve`, and the CPE selector through a pin-limited
    wrapper, because its ports do not fit its die. Not laid out: `pmd_lmmse_llr`,
    `pmd_list_llr`, `pmd_pack` and `pmd_dma`. Detailed routing of the CPE selector
@@ -168,9 +168,12 @@ The test suite passes with these items open. Each has its reason.
    square and the reciprocal request select).
 2. The K-best row stores run on the gated K-best clock and are written from flops of the
    R inversion on the free-running clock, through a 16 x 16 pivot square with no register
-   after it. The hold check at their input latches therefore depends on the clock gate's
-   insertion delay, and no layout has the row store behind the gate: the row store was
-   laid out with its wrapper's flops on its own clock, and the clock gate without a RAM.
+   after it, so the hold check at their input latches depends on the clock gate's
+   insertion delay. The row store of layer 0 behind the gate, with that write word, routed
+   clean at both corners (results document, Layout), with the latch inputs at +27.6 ps
+   hold at the fast corner and no hold buffer. The gate there drives about 360 registers
+   and 8 macro clock pins, far fewer than in the whole K-best unit, so the balance of the
+   two clock trees must be checked again when that unit is laid out whole.
 3. The macro models in `dv/macros` return the old word when a read meets a write of the
    same word, which the macros' Liberty views leave undefined, so the RAM checker fails a
    simulation in which a `pmd_ram_1r1w` reads, out of reset, the word that it writes in the
