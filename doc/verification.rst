@@ -584,6 +584,11 @@ Case                                Purpose
 ``fault_capture_y_overflow``        One received sample that overflows after the exponent shift,
                                     in the last RE of the last of six K=16 groups of 4 RBs,
                                     captured within 2,000 cycles of the R handshake of its beat
+``fault_capture_rank_deficient``    A singular channel with sigma 1 in the last of sixteen K=16
+                                    groups of 4 RBs, read while ingest holds RE beats back on a
+                                    full RE buffer. RANK_DEFICIENT must be captured within 2,000
+                                    cycles of the R handshake of the channel's last beat (README,
+                                    known issues)
 ``write_bursts_full``               Every write response held while 8-layer 64-QAM groups leave:
                                     8 write bursts in flight for 400 cycles, counted at the ports
                                     and by the AXI checker, and no ninth address offered
@@ -652,7 +657,9 @@ none can leave a header waiting at the CPE top.
 The specification bounds fault capture from the block accepting the input beat. In the
 CPE the block accepts a beat at its R handshake, because ``m_axi_rready`` is always high,
 so ``fault_capture_y_overflow`` measures from there, which is no later than the DMA
-passing the beat to ingest.
+passing the beat to ingest. ``fault_capture_rank_deficient`` measures from the last beat of
+the channel, because the rank belongs to the whole matrix. From its first beat the figure
+is 15 cycles longer.
 
 The CPE figures below were measured by ``make test`` (``test_top_cpe``) on the default seed.
 The throughput jobs have 16 groups of 2 RBs at 8 layers and 64-QAM, and read latency 64.
@@ -667,6 +674,7 @@ Cycles from a read error response to its capture     ``fault_capture_latency``  
 Cycles from a write error response to its capture    ``fault_capture_latency``          2,000    3
 Cycles from a descriptor read error to RING_FETCH    ``fault_capture_latency``          2,000    9
 Cycles from an overflowing sample's R beat, K=16     ``fault_capture_y_overflow``       2,000    121
+Cycles from a singular channel's last R beat, K=16   ``fault_capture_rank_deficient``   2,000    2,809
 ==================================================== ================================== ======== ========
 
 The whole CPE file, build included, took 1,467 seconds on one worker of a shared machine,

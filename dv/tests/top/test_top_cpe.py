@@ -43,6 +43,7 @@ THROUGHPUT_READ_LATENCY = 64
 ABORT_REACTION = 4
 RECORD_WAIT = 4000
 OVERFLOW_GROUPS = 6
+RANK_LATENCY_GROUPS = 16
 FAST_THEN_SLOW_GROUPS = 16
 SELECTOR_FULL_GROUPS = 48
 QRD_FULL_JOBS = 12
@@ -1174,6 +1175,62 @@ async def fault_capture_y_overflow(dut):
     await env.run(body(), 60000)
 
 
+@cocotb.test()
+async def fault_capture_rank_deficient(dut):
+    # K=16 and 4-RB groups again, with enough groups that the RE buffer is full when the
+    # last group's singular channel is read, so that group enters the QRD late
+    env = await start(dut)
+    env.probe = IngestProbe(dut)
+
+    async def body():
+        await env.write(pk.IRQ_ENABLE, pk.IRQ_FAULT)
+        job = descriptor(
+            env, layers=8, modulation=2, det_mode=FORCE_KBEST, k=16, group_rbs=4, group_count=RANK_LATENCY_GROUPS
+        )
+        groups = draw_groups(env.rng, job)
+        last = job.group_count - 1
+        groups[last:] = singular(env.rng, job, groups[last:])
+        groups = tiny_sigma(env.rng, job, groups)
+        env.place(job, groups, near_page_end=False)
+
+        # Watch the first and last beats of the singular channel
+        first = job.channel_addr + last * cpe.channel_bytes(job.layers)
+        final = first + cpe.channel_bytes(job.layers) - BEAT_BYTES
+        for line in (first, final):
+            env.monitor.watch_line(line)
+        await env.submit(job)
+        keys = env.model.fault_keys()
+        assert keys == {(pk.FAULT_RANK_DEFICIENT, job.job_id, last)}, f"stimulus gives faults {keys}"
+        dut._log.info("job %d: %d groups, sigma %d, group %d singular", job.job_id, job.group_count, job.sigma, last)
+
+        # Time the capture from the R handshake of the channel's last beat. Rank belongs to
+        # the whole matrix, so the input becomes faulty only with the beat that completes it.
+        waited = await env.wait_signal(dut.irq, 1, 20 * FAULT_BOUND)
+        assert waited is not None, f"no fault interrupt within {20 * FAULT_BOUND} cycles"
+        raised = cycle_now()
+        taken = {line: env.monitor.watched[line] for line in (first, final)}
+        assert None not in taken.values(), f"fault interrupt before the channel was read: {taken}"
+        capture = pk.parse_fault_capture(await env.read(pk.FAULT_CAPTURE))
+        expected = (pk.FAULT_RANK_DEFICIENT, job.job_id, last)
+        assert capture.valid and capture.key() == expected, f"FAULT_CAPTURE {capture}"
+        latency = raised - taken[final]
+        dut._log.info(
+            "RANK_DEFICIENT in group %d at K=16: channel read at cycles %d to %d, interrupt at %d, "
+            "%d cycles after the last beat and %d after the first",
+            last, taken[first], taken[final], raised, latency, raised - taken[first],
+        )  # fmt: skip
+
+        # Check that ingest was holding back RE beats as the channel arrived
+        held = env.probe.stalled("re", taken[final], taken[final])
+        assert held is not None, f"RE stream not held at cycle {taken[final]}, the RE buffer was not full"
+        dut._log.info("ingest held RE beat %d of group %d from cycle %d", held["beat"], held["group"], held["first"])
+        await env.drain()
+        await env.check_registers()
+        assert latency <= FAULT_BOUND, f"captured {latency} cycles after the channel's last beat"
+
+    await env.run(body(), 60000)
+
+
 # Outstanding writes and the DMA fault merge
 
 
@@ -1956,6 +2013,9 @@ CASES = {
     "descriptor_read_error": None,
     "fault_capture_latency": None,
     "fault_capture_y_overflow": None,
+    "fault_capture_rank_deficient": (
+        "RANK_DEFICIENT of the last of 16 K=16 groups of 4 RBs captured 2,809 cycles after its channel's last beat"
+    ),
     "write_bursts_full": None,
     "fault_merge_both_sides": None,
     "abort_flush_channel_packet": None,
