@@ -92,7 +92,10 @@ Architecture review
      - high
      - Every fault is captured when it is detected, with per-code counters and an
        interrupt cause.
-     - ``test_top_hs[fault_capture_latency]``, ``test_top_cpe[fault_capture_latency]`` (BUS_ERROR and RING_FETCH)
+     - ``test_top_hs[fault_capture_latency]``, ``test_top_cpe[fault_capture_latency]``
+       (BUS_ERROR and RING_FETCH), ``test_top_cpe[fault_capture_y_overflow]``, and
+       ``test_top_cpe[fault_capture_rank_deficient]``, which misses the bound with the RE
+       buffer full (2,809 cycles, README known issue 18)
    * - DR11
      - Two CORDIC micro-rotations per stage miss the clock, and a chained column step at
        one per stage exceeds the group period.
