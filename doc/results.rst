@@ -43,11 +43,6 @@ pins count the ports of the top that was synthesized.
      - +1,346 ps
      - Flow
      - ``make synth SYNTH_TOP=pmd_ram_1r1w SYNTH_PARAMS="DEPTH 512 WIDTH 64"``
-   * - ``pmd_dma`` (CPE), through ``syn/pmd_dma_syn.sv``
-     - 52,275 and 4 fakeregfile 64x64, 8,433 um^2
-     - +465.1 ps
-     - Map
-     - ``make synth SYNTH_TOP=pmd_dma_syn`` with the files given under Gate-level runs
    * - ``pmd_ingest`` with ``pmd_re_issue`` (handset, ``DMA 0``), through its test top
      - 40,566 and 8 fakeregfile 128x64, 7,474 um^2, 1,222 pins
      - +828.4 ps
@@ -278,6 +273,25 @@ microarchitecture document).
        SYNTH_FILES="rtl/pmd_pkg.sv rtl/pmd_re_if.sv rtl/pmd_grp_param_if.sv
        rtl/pmd_vec_if.sv rtl/pmd_ram_1r1w_tile.sv rtl/pmd_ram_1r1w.sv rtl/pmd_mve.sv
        dv/tests/unit/pmd_mve_tb.sv"``
+   * - ``pmd_dma`` (CPE), through the flat-port ``syn/pmd_dma_syn.sv``, 4 fakeregfile 64x64
+       with macro inputs from latches
+     - 52,397 (54,823 placed) and 4 macros
+     - 0, no unrouted net
+     - +202.1 / +322.0 ps
+     - +50.2 / +21.5 ps
+     - Map
+     - 66 min, 17.1 GB, three flow threads
+     - ``make pnr FLOW_CORES=3 SYNTH_TOP=pmd_dma_syn CORE_UTILIZATION=30
+       SYNTH_FILES="rtl/pmd_pkg.sv rtl/pmd_axi_if.sv rtl/pmd_axis_if.sv
+       rtl/pmd_dma_ar_if.sv rtl/pmd_dma_buffer_if.sv rtl/pmd_dma_burst_if.sv
+       rtl/pmd_dma_group_if.sv rtl/pmd_dma_r_if.sv rtl/pmd_dma_stream_if.sv
+       rtl/pmd_fault_if.sv rtl/pmd_flush_if.sv rtl/pmd_job_if.sv rtl/pmd_ring_if.sv
+       rtl/pmd_status_if.sv rtl/pmd_ram_1r1w_tile.sv rtl/pmd_ram_1r1w.sv
+       rtl/pmd_dma_ring.sv rtl/pmd_dma_stream.sv rtl/pmd_dma_read.sv
+       rtl/pmd_dma_arbiter.sv rtl/pmd_dma_write_fifo.sv rtl/pmd_dma_write_pack.sv
+       rtl/pmd_dma_write_burst.sv rtl/pmd_dma_write_track.sv rtl/pmd_dma_write.sv
+       rtl/pmd_dma_fault_merge.sv rtl/pmd_dma_read_side.sv rtl/pmd_dma.sv
+       rtl/pmd_axi_write_port.sv rtl/pmd_axi_read_port.sv syn/pmd_dma_syn.sv"``
 
 Every RAM in the rows marked "macro inputs from latches" is fed through the latches of
 ``pmd_ram_1r1w`` (Timing in the microarchitecture document). The setup slack at a latch
@@ -341,7 +355,7 @@ The table below gives how far each unit has been laid out.
      - Whole, through a pin-limited wrapper that shifts the inputs in and folds the outputs
      - ``syn/pmd_select_cpe_syn.sv``
    * - ``pmd_dma``
-     - Synthesized (Synthesis of units), not laid out
+     - Whole, through a flat-port wrapper
      - ``syn/pmd_dma_syn.sv``
 
 ``make pnr`` also reports the setup and hold slack at the enable of every ICG cell. The
@@ -936,8 +950,8 @@ row is one run. Memory is the peak resident size of the largest process.
      - Result
      - Time, peak memory
      - Command
-   * - ``pmd_dma`` through ``syn/pmd_dma_syn.sv``, map, the netlist of the DMA synthesis
-       row (52,275 cells with 4 macros, 8,433 um^2, synthesis 3 min and 0.57 GB)
+   * - ``pmd_dma`` through ``syn/pmd_dma_syn.sv``, map, the netlist of a DMA synthesis of
+       earlier RTL (52,275 cells with 4 macros, 8,433 um^2, synthesis 3 min and 0.57 GB)
      - ``test_dma_read``, the 7 of 11 cases that need no internal signal, and
        ``test_dma_write``, all 10 cases
      - 17 passed
