@@ -32,93 +32,41 @@ module pmd_clock_gate_syn
 );
 
   logic              held_rst_n;
-  logic              held_re_issue;
-  logic              held_group_take;
-  logic              held_group_param;
-  logic              held_force_enable;
   logic [DATA_W-1:0] held_in_data;
-  logic              gated_llr_valid;
   logic [DATA_W-1:0] gated_data;
-  logic              enable;
-  logic              hold;
   logic              gated_clk;
 
-  pmd_grp_info_if #(
-      .NT_MAX(NT_MAX)
-  ) info (
-      .clk  (clk),
-      .rst_n(held_rst_n)
-  );
-
-  pmd_grp_info_if #(
-      .NT_MAX(NT_MAX)
-  ) info_retimed (
-      .clk  (gated_clk),
-      .rst_n(held_rst_n)
-  );
-
-  // Register the terms launched on the free-running clock
+  // Register the reset and the data on the free-running clock
   always_ff @(posedge clk) begin
-    held_rst_n        <= rst_n;
-    held_re_issue     <= re_issue;
-    held_group_take   <= group_take;
-    held_group_param  <= group_param;
-    held_force_enable <= force_enable;
-    held_in_data      <= in_data;
-    info.valid        <= info_valid;
-    info.ctx          <= info_ctx;
-    info.k            <= info_k;
-    info.zero_layer   <= info_zero_layer;
+    held_rst_n   <= rst_n;
+    held_in_data <= in_data;
   end
 
-  // Tie off the fields that the gate does not pass on
-  assign info.slot            = '0;
-  assign info.job_id          = '0;
-  assign info.group_index     = '0;
-  assign info.job_last        = 1'b0;
-  assign info.malformed       = 1'b0;
-  assign info.bus_error       = 1'b0;
-  assign info.layers          = '0;
-  assign info.modulation      = MOD_QPSK;
-  assign info.gain            = '0;
-  assign info.clip            = '0;
-  assign info.re_count        = '0;
-  assign info.exponent        = '0;
-  assign info.input_sat_count = '0;
-  assign info.sigma_zero      = 1'b0;
-  assign info.input_sat       = 1'b0;
+  pmd_gate_domain_syn #(
+      .NT_MAX(NT_MAX)
+  ) u_gate_domain (
+      .clk               (clk),
+      .rst_n             (held_rst_n),
+      .re_issue          (re_issue),
+      .llr_valid         (llr_valid),
+      .group_take        (group_take),
+      .group_param       (group_param),
+      .force_enable      (force_enable),
+      .info_valid        (info_valid),
+      .info_ctx          (info_ctx),
+      .info_k            (info_k),
+      .info_zero_layer   (info_zero_layer),
+      .retimed_valid     (retimed_valid),
+      .retimed_ctx       (retimed_ctx),
+      .retimed_k         (retimed_k),
+      .retimed_zero_layer(retimed_zero_layer),
+      .gated_clk         (gated_clk)
+  );
 
-  // Launch the LLR valid on the gated clock, as the list LLR unit does
+  // Pass the data through the gated domain
   always_ff @(posedge gated_clk) begin
-    gated_llr_valid    <= llr_valid;
-    gated_data         <= held_in_data;
-    retimed_valid      <= info_retimed.valid;
-    retimed_ctx        <= info_retimed.ctx;
-    retimed_k          <= info_retimed.k;
-    retimed_zero_layer <= info_retimed.zero_layer;
+    gated_data <= held_in_data;
   end
-
-  pmd_kbest_gate u_kbest_gate (
-      .clk         (clk),
-      .rst_n       (held_rst_n),
-      .re_issue    (held_re_issue),
-      .llr_valid   (gated_llr_valid),
-      .group_take  (held_group_take),
-      .group_param (held_group_param),
-      .info        (info),
-      .info_retimed(info_retimed),
-      .enable      (enable)
-  );
-
-  // Hold the clock on in reset, as the core does
-  assign hold = held_force_enable || !held_rst_n;
-
-  pmd_clock_gate u_clock_gate (
-      .clk         (clk),
-      .enable      (enable),
-      .force_enable(hold),
-      .gated_clk   (gated_clk)
-  );
 
   // Register the output on the free-running clock
   always_ff @(posedge clk) begin

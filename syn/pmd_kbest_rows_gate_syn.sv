@@ -40,88 +40,69 @@ module pmd_kbest_rows_gate_syn
 );
 
   logic                         held_rst_n;
-  logic                         held_re_issue;
-  logic                         held_group_take;
-  logic                         held_force_enable;
   logic                         held_read_enable;
   logic        [     CTX_W-1:0] held_read_ctx;
-  logic                         gated_llr_valid;
   logic                         gated_read_enable;
   logic        [     CTX_W-1:0] gated_read_ctx;
   logic        [ROW_WORD_W-1:0] read_word;
   logic        [ROW_WORD_W-1:0] gated_read_word;
   logic        [ROW_WORD_W-1:0] write_word;
   logic        [PIVOT_SQ_W-1:0] pivot_sq;
-  logic                         param_store;
-  logic                         held_param_kbest;
+  logic                         kbest_broadcast;
+  logic                         kbest_store;
   logic        [     CTX_W-1:0] held_param_ctx;
   logic signed [    KB_R_W-1:0] kb_r_re           [NT_MAX];
   logic signed [    KB_R_W-1:0] kb_r_im           [NT_MAX];
-  logic                         enable;
-  logic                         hold;
   logic                         gated_clk;
 
-  pmd_grp_info_if #(
-      .NT_MAX(NT_MAX)
-  ) info (
-      .clk  (clk),
-      .rst_n(held_rst_n)
-  );
-
-  pmd_grp_info_if #(
-      .NT_MAX(NT_MAX)
-  ) info_retimed (
-      .clk  (gated_clk),
-      .rst_n(held_rst_n)
-  );
-
-  // Register the terms launched on the free-running clock
+  // Register the reset and the read request on the free-running clock
   always_ff @(posedge clk) begin
-    held_rst_n        <= rst_n;
-    held_re_issue     <= re_issue;
-    held_group_take   <= group_take;
-    held_force_enable <= force_enable;
-    held_read_enable  <= read_enable;
-    held_read_ctx     <= read_ctx;
-    info.valid        <= info_valid;
-    info.ctx          <= info_ctx;
-    info.k            <= info_k;
-    info.zero_layer   <= info_zero_layer;
+    held_rst_n       <= rst_n;
+    held_read_enable <= read_enable;
+    held_read_ctx    <= read_ctx;
   end
 
+  // Open the gate for a K-best broadcast, as the core does
+  assign kbest_broadcast = param_valid && param_kbest;
+
+  pmd_gate_domain_syn #(
+      .NT_MAX(NT_MAX)
+  ) u_gate_domain (
+      .clk               (clk),
+      .rst_n             (held_rst_n),
+      .re_issue          (re_issue),
+      .llr_valid         (llr_valid),
+      .group_take        (group_take),
+      .group_param       (kbest_broadcast),
+      .force_enable      (force_enable),
+      .info_valid        (info_valid),
+      .info_ctx          (info_ctx),
+      .info_k            (info_k),
+      .info_zero_layer   (info_zero_layer),
+      .retimed_valid     (retimed_valid),
+      .retimed_ctx       (retimed_ctx),
+      .retimed_k         (retimed_k),
+      .retimed_zero_layer(retimed_zero_layer),
+      .gated_clk         (gated_clk)
+  );
+
   // Register the broadcast, as the R inversion drives it
+  // The K-best store bit is a flop of its own, apart from the gate's valid, and is set on every
+  // broadcast, so the store is written whenever the gated clock runs, as in pmd_kbest.
   always_ff @(posedge clk) begin
     if (!held_rst_n) begin
-      param_store <= 1'b0;
+      kbest_store <= 1'b0;
     end else begin
-      param_store <= param_valid;
+      kbest_store <= param_valid;
     end
-    held_param_kbest <= param_kbest;
-    held_param_ctx   <= param_ctx;
+    held_param_ctx <= param_ctx;
     for (int column = 0; column < NT_MAX; column++) begin
       kb_r_re[column] <= row_re[column];
       kb_r_im[column] <= row_im[column];
     end
   end
 
-  // Tie off the fields that the gate does not pass on
-  assign info.slot            = '0;
-  assign info.job_id          = '0;
-  assign info.group_index     = '0;
-  assign info.job_last        = 1'b0;
-  assign info.malformed       = 1'b0;
-  assign info.bus_error       = 1'b0;
-  assign info.layers          = '0;
-  assign info.modulation      = MOD_QPSK;
-  assign info.gain            = '0;
-  assign info.clip            = '0;
-  assign info.re_count        = '0;
-  assign info.exponent        = '0;
-  assign info.input_sat_count = '0;
-  assign info.sigma_zero      = 1'b0;
-  assign info.input_sat       = 1'b0;
-
-  // Repeat the K-best search's inline pivot square and row packing, here for layer 0
+  // Square the pivot and pack the row of layer 0, as the K-best search does
   always_comb begin
     pivot_sq = PIVOT_SQ_W'(kb_r_re[0] * kb_r_re[0]);
     for (int entry = 0; entry < NT_MAX; entry++) begin
@@ -131,49 +112,22 @@ module pmd_kbest_rows_gate_syn
     write_word[ROW_WORD_W-1-:PIVOT_SQ_W] = pivot_sq;
   end
 
-  // Launch the gated terms, as the level above and the list LLR unit do
+  // Launch the read request on the gated clock, as the level above does
   always_ff @(posedge gated_clk) begin
     if (!held_rst_n) begin
       gated_read_enable <= 1'b0;
     end else begin
       gated_read_enable <= held_read_enable;
     end
-    gated_read_ctx     <= held_read_ctx;
-    gated_llr_valid    <= llr_valid;
-    retimed_valid      <= info_retimed.valid;
-    retimed_ctx        <= info_retimed.ctx;
-    retimed_k          <= info_retimed.k;
-    retimed_zero_layer <= info_retimed.zero_layer;
+    gated_read_ctx <= held_read_ctx;
   end
-
-  pmd_kbest_gate u_kbest_gate (
-      .clk         (clk),
-      .rst_n       (held_rst_n),
-      .re_issue    (held_re_issue),
-      .llr_valid   (gated_llr_valid),
-      .group_take  (held_group_take),
-      .group_param (param_store && held_param_kbest),
-      .info        (info),
-      .info_retimed(info_retimed),
-      .enable      (enable)
-  );
-
-  // Hold the clock on in reset, as the core does
-  assign hold = held_force_enable || !held_rst_n;
-
-  pmd_clock_gate u_clock_gate (
-      .clk         (clk),
-      .enable      (enable),
-      .force_enable(hold),
-      .gated_clk   (gated_clk)
-  );
 
   pmd_ram_1r1w #(
       .DEPTH(CTX),
       .WIDTH(ROW_WORD_W)
   ) u_row_store (
       .clk          (gated_clk),
-      .write_enable (param_store),
+      .write_enable (kbest_store),
       .write_address(held_param_ctx),
       .write_data   (write_word),
       .read_enable  (gated_read_enable),
