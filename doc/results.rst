@@ -153,15 +153,15 @@ microarchitecture document).
        files given below
    * - K-best clock gate, ``pmd_kbest_gate`` and ``pmd_clock_gate``, with the enable from a
        flop
-     - 232
+     - 244 (417 placed)
      - 0, no unrouted net
-     - +1,511.8 / +1,585.5 ps
-     - +56.9 / +28.4 ps
+     - +1,510.0 / +1,584.3 ps
+     - +54.8 / +27.4 ps
      - Map
-     - Within 5 to 48 min and 5.7 GB, three flow threads
-     - ``make pnr SYNTH_TOP=pmd_clock_gate_syn SYNTH_FILES="rtl/pmd_pkg.sv
+     - 3 min, 0.97 GB, one flow thread
+     - ``make pnr FLOW_CORES=1 SYNTH_TOP=pmd_clock_gate_syn SYNTH_FILES="rtl/pmd_pkg.sv
        rtl/pmd_grp_info_if.sv rtl/pmd_kbest_gate.sv rtl/pmd_clock_gate.sv
-       syn/pmd_clock_gate_syn.sv"``
+       syn/pmd_gate_domain_syn.sv syn/pmd_clock_gate_syn.sv"``
    * - QRD tree level (handset), first level of a column step
      - 14,727
      - 0, no unrouted net
@@ -214,16 +214,16 @@ microarchitecture document).
        syn/pmd_ram_1r1w_syn.sv"``
    * - K-best row store of layer 0 (handset) behind the K-best clock gate, 32 x 159 on 4
        fakeregfile 32x46, macro inputs from latches, written through the pivot square
-     - 2,618 (3,751 placed) and 4 macros
+     - 2,635 (3,759 placed) and 4 macros
      - 0, no unrouted net
-     - +0.0 / +551.2 ps
-     - +38.1 / +22.8 ps
+     - +0.0 / +477.0 ps
+     - +38.1 / +20.0 ps
      - Map
-     - 13 min, 2.0 GB, one flow thread
+     - 16 min, 2.1 GB, one flow thread
      - ``make pnr FLOW_CORES=1 SYNTH_TOP=pmd_kbest_rows_gate_syn CORE_UTILIZATION=30
        SYNTH_FILES="rtl/pmd_pkg.sv rtl/pmd_grp_info_if.sv rtl/pmd_kbest_gate.sv
        rtl/pmd_clock_gate.sv rtl/pmd_ram_1r1w_tile.sv rtl/pmd_ram_1r1w.sv
-       syn/pmd_kbest_rows_gate_syn.sv"``
+       syn/pmd_gate_domain_syn.sv syn/pmd_kbest_rows_gate_syn.sv"``
    * - Back substitution of the R inversion (handset)
      - 35,422 (37,418 placed)
      - 0, no unrouted net
@@ -299,11 +299,15 @@ input is taken at the latch's opening edge, the falling edge, before any borrowi
 understates the margin. The RE issue's worst setup path at both corners is of that kind,
 from the abort input port through the bank select to a read-enable latch.
 
-The gated row store's slow-corner setup figure is at a latch input that borrows 156.2 ps
-through the pivot square, and that path meets setup at the macro pin by +884.7 ps. Its
-clock tree was balanced with four delay buffers on the free-running side, so the flops
-that write the row see the clock at 126 ps and the latches at 139 ps at the fast corner,
-and the latch inputs meet hold by +27.6 ps with no hold buffer.
+The gated row store's slow-corner setup figure is at a latch input that borrows 308.4 ps
+through the pivot square, and that path meets setup at the macro pin by +704.7 ps, which
+is also the worst setup slack at any macro write-data pin. Its clock tree was balanced
+with four delay buffers on the free-running side, so the flops that write the row see the
+clock at 127 ps and the latches at 136 ps at the fast corner, and the latch inputs meet
+hold by +56.3 / +31.5 ps at the slow / fast corner with no hold buffer. The gated clock
+there drives 350 registers and 8 macro clock pins. These figures were read from the
+routed database of the run with OpenSTA's ``report_checks`` to the latch inputs and the
+macro write-data pins.
 
 The table below gives how far each unit has been laid out.
 
@@ -337,7 +341,7 @@ The table below gives how far each unit has been laid out.
      - By sub-module: the expander, one sorter engine and the row store of layer 0, alone
        and behind the clock gate, routed clean
      - ``syn/pmd_kbest_sorter_syn.sv``, ``syn/pmd_ram_1r1w_syn.sv``,
-       ``syn/pmd_kbest_expand_syn.sv``
+       ``syn/pmd_kbest_expand_syn.sv``, ``syn/pmd_kbest_rows_gate_syn.sv``
    * - ``pmd_ingest``
      - Synthesized whole with the RE issue (Synthesis of units). Two layouts did not
        finish: the first was stopped for memory in detailed routing at 20 % (10.5 GB),
@@ -359,11 +363,12 @@ The table below gives how far each unit has been laid out.
      - ``syn/pmd_dma_syn.sv``
 
 ``make pnr`` also reports the setup and hold slack at the enable of every ICG cell. The
-K-best clock gate's enable check has +2,082.8 / +2,229.8 ps setup and +213.4 / +101.6 ps
-hold slack at the slow / fast corner. The enable is one flop of the free-running clock,
-so the depth of the gated clock tree does not enter its launch, but the gated tree in the
-wrapper is two buffers deep, and the check must be timed again in a K-best layout, where
-the gate drives a far larger tree.
+K-best clock gate's enable check has +2,080.1 / +2,228.6 ps setup and +215.7 / +102.7 ps
+hold slack at the slow / fast corner, and in the row store layout behind the gate it has
++1,968.6 / +2,162.6 ps setup and +320.3 / +164.2 ps hold. The enable is one flop of the
+free-running clock, so the depth of the gated clock tree does not enter its launch, but
+the gated tree in the clock gate wrapper is two buffers deep, and the check must be timed
+again in a K-best layout, where the gate drives a far larger tree.
 
 Layout wrappers
 ~~~~~~~~~~~~~~~
@@ -382,8 +387,9 @@ except the QRD row store, which has the CPE's size. The wrapper itself comes las
      - Unit
      - Files in ``SYNTH_FILES``, after ``rtl/pmd_pkg.sv``
    * - ``syn/pmd_clock_gate_syn.sv``
-     - K-best clock gate and its enable
-     - ``rtl/pmd_grp_info_if.sv rtl/pmd_kbest_gate.sv rtl/pmd_clock_gate.sv``
+     - K-best clock gate and its enable, with a data word through the gated domain
+     - ``rtl/pmd_grp_info_if.sv rtl/pmd_kbest_gate.sv rtl/pmd_clock_gate.sv
+       syn/pmd_gate_domain_syn.sv``
    * - ``syn/pmd_qrd_level_syn.sv``
      - First tree level of a QRD column step, two pairs on one CORDIC lane
      - ``rtl/pmd_cordic.sv rtl/pmd_qrd_level.sv``
@@ -411,11 +417,18 @@ except the QRD row store, which has the CPE's size. The wrapper itself comes las
      - Row store of layer 0 on the gated clock behind ``pmd_kbest_gate`` and
        ``pmd_clock_gate``, written through the pivot square as in ``pmd_kbest``
      - ``rtl/pmd_grp_info_if.sv rtl/pmd_kbest_gate.sv rtl/pmd_clock_gate.sv
-       rtl/pmd_ram_1r1w_tile.sv rtl/pmd_ram_1r1w.sv``
+       rtl/pmd_ram_1r1w_tile.sv rtl/pmd_ram_1r1w.sv syn/pmd_gate_domain_syn.sv``
    * - ``syn/pmd_select_cpe_syn.sv``
      - Selector at the CPE's size, with its inputs shifted in and its outputs folded onto
        70 pins
      - ``rtl/pmd_qrd_out_if.sv rtl/pmd_table_if.sv rtl/pmd_select.sv``
+
+Both clock gate wrappers take the gate, its enable and the registers in front of them from
+``syn/pmd_gate_domain_syn.sv``, which is not a layout top of its own. The row store
+wrapper writes its store with a K-best store flop that is set on every parameter
+broadcast, as ``param.store`` is in the design, and opens the gate with a separate flop
+that is set on K-best broadcasts only. A write on a broadcast of the other detector
+therefore takes effect only while the gated clock runs, as in ``pmd_kbest``.
 
 The CPE selector's own ports (9,399 of them) are more than the about 5,650 pin positions
 of its die at 30 % utilization and the default pin spacing (a count taken by placing pins
@@ -463,12 +476,12 @@ What the layouts leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 - The wrappers put a flop where the neighbouring logic drives a unit, so paths through
-  that logic are not laid out. These are the K-best row store's write data, which in the
-  design includes a 16 x 16 pivot square with no register after it, and the level logic in
-  front of the expander.
+  that logic are not laid out. These are the level logic in front of the expander and,
+  except behind the clock gate, the K-best row store's write data, which in the design
+  includes a 16 x 16 pivot square with no register after it.
 - The RE issue is the only unit with macros and logic together that has been routed
-  whole. The K-best row stores run on the gated clock in the design, and no layout has a
-  row store behind the clock gate (README, known issues).
+  whole. The K-best row stores run on the gated clock in the design, and only the row
+  store of layer 0 has been laid out behind the clock gate (README, known issues).
 - The macros need 50 ps of hold, and the clock tree reaches them after the flops that
   drive them. Before the latches at the macro inputs, hold was repaired with buffers on
   estimated parasitics and the QRD row store ended 5.9 ps short after detailed routing

@@ -171,8 +171,8 @@ The test suite passes with these items open. Each has its reason.
    R inversion on the free-running clock, through a 16 x 16 pivot square with no register
    after it, so the hold check at their input latches depends on the clock gate's
    insertion delay. The row store of layer 0 behind the gate, with that write word, routed
-   clean at both corners (results document, Layout), with the latch inputs at +27.6 ps
-   hold at the fast corner and no hold buffer. The gate there drives about 360 registers
+   clean at both corners (results document, Layout), with the latch inputs at +31.5 ps
+   hold at the fast corner and no hold buffer. The gate there drives 350 registers
    and 8 macro clock pins, far fewer than in the whole K-best unit, so the balance of the
    two clock trees must be checked again when that unit is laid out whole.
 3. The macro models in `dv/macros` return the old word when a read meets a write of the
