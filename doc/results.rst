@@ -55,14 +55,6 @@ pins count the ports of the top that was synthesized.
        rtl/pmd_ram_1r1w_tile.sv rtl/pmd_ram_1r1w.sv rtl/pmd_ingest_skid.sv
        rtl/pmd_ingest_fault.sv rtl/pmd_normalize.sv rtl/pmd_ingest.sv
        rtl/pmd_re_issue.sv dv/tests/unit/pmd_ingest_tb.sv"``
-   * - ``pmd_lmmse_llr`` (handset), through its test top
-     - 52,625 and 5 fakeregfile 32x46, 6,923 um^2, 1,052 pins
-     - +789.7 ps
-     - Map, RTL before the sigma precision change
-     - ``make synth SYNTH_TOP=pmd_lmmse_llr_tb SYNTH_FILES="rtl/pmd_pkg.sv
-       rtl/pmd_vec_if.sv rtl/pmd_grp_param_if.sv rtl/pmd_llr_if.sv
-       rtl/pmd_ram_1r1w_tile.sv rtl/pmd_ram_1r1w.sv rtl/pmd_lmmse_llr.sv
-       dv/tests/unit/pmd_lmmse_llr_tb.sv"``
    * - ``pmd_list_llr`` (handset), through its test top
      - 59,823, 7,777 um^2, 853 pins
      - +204.7 ps
@@ -292,6 +284,18 @@ microarchitecture document).
        rtl/pmd_dma_write_burst.sv rtl/pmd_dma_write_track.sv rtl/pmd_dma_write.sv
        rtl/pmd_dma_fault_merge.sv rtl/pmd_dma_read_side.sv rtl/pmd_dma.sv
        rtl/pmd_axi_write_port.sv rtl/pmd_axi_read_port.sv syn/pmd_dma_syn.sv"``
+   * - ``pmd_lmmse_llr`` (handset), through its test top, 1,052 pins, 5 fakeregfile 32x46
+       with macro inputs from latches
+     - 53,243 (54,981 placed) and 5 macros
+     - 0, no unrouted net
+     - +277.6 / +369.1 ps
+     - +54.1 / +24.7 ps
+     - Map
+     - 65 min, 17.2 GB, three flow threads
+     - ``make pnr FLOW_CORES=3 SYNTH_TOP=pmd_lmmse_llr_tb CORE_UTILIZATION=30
+       SYNTH_FILES="rtl/pmd_pkg.sv rtl/pmd_vec_if.sv rtl/pmd_grp_param_if.sv
+       rtl/pmd_llr_if.sv rtl/pmd_ram_1r1w_tile.sv rtl/pmd_ram_1r1w.sv
+       rtl/pmd_lmmse_llr.sv dv/tests/unit/pmd_lmmse_llr_tb.sv"``
 
 Every RAM in the rows marked "macro inputs from latches" is fed through the latches of
 ``pmd_ram_1r1w`` (Timing in the microarchitecture document). The setup slack at a latch
@@ -352,7 +356,10 @@ The table below gives how far each unit has been laid out.
    * - ``pmd_mve``
      - Whole
      - ``dv/tests/unit/pmd_mve_tb.sv``
-   * - ``pmd_lmmse_llr``, ``pmd_list_llr``, ``pmd_pack``
+   * - ``pmd_lmmse_llr``
+     - Whole
+     - ``dv/tests/unit/pmd_lmmse_llr_tb.sv``
+   * - ``pmd_list_llr``, ``pmd_pack``
      - Synthesized whole (Synthesis of units), not laid out
      - Their test tops
    * - ``pmd_select`` (CPE)

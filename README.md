@@ -151,10 +151,10 @@ The test suite passes with these items open. Each has its reason.
    yet (results document, Layout). Routed clean, with no DRC violation and positive slack
    at both corners: the selector of both builds (the CPE's through a pin-limited wrapper,
    because its ports do not fit its die), the register file with the job queue, the RE
-   issue, `pmd_mve`, `pmd_dma`, a `pmd_ram_1r1w` of 256 x 128, the K-best clock gate, the
+   issue, `pmd_mve`, `pmd_dma`, `pmd_lmmse_llr`, a `pmd_ram_1r1w` of 256 x 128, the K-best clock gate, the
    QRD's tree level and row store, the K-best expander, sorter engine and row store (also
    behind the clock gate), and the R inversion's back substitution, filter and scale. Not
-   laid out: `pmd_lmmse_llr`, `pmd_list_llr` and `pmd_pack`. Detailed routing of about
+   laid out: `pmd_list_llr` and `pmd_pack`. Detailed routing of about
    50,000 cells takes 16 to 20 GB here, so these units are laid out one at a time. Two
    layouts of `pmd_ingest` through its test top (40,566 cells) did not finish: the first
    was stopped for memory in detailed routing at 20 % (10.5 GB) beside two full-top
