@@ -849,6 +849,15 @@ and leaves its ``prove`` task, which proves the group and burst properties, as i
 The write cover task leaves out eight write bursts in flight, which lies deeper than its
 30 steps and is reached by ``test_top_cpe[write_bursts_full]``.
 
+``pmd_dma_write_fifo_checker`` is bound to every ``pmd_dma_write_fifo``, the six small
+FIFOs of the burst issue and the tracker. It keeps its own copy of the words held, as a
+shift queue, and asserts that nothing is pushed while the FIFO is full or popped while it
+is empty, that the count and the head word match its copy, that the write index leads the
+read index by the count, and that the FIFO is empty in the first cycle out of reset. Note
+that Verilator simulates two states, so the reset check compares the count and indices
+instead of looking for X. The write proof does not include this checker, and the FIFO
+rules rest on simulation.
+
 The ring and the arbiter are proved apart and meet at the arbiter's request and data
 interfaces, as the context proofs meet at the packer's ports. The arbiter proof takes as
 assumptions what the other two proofs assert: each requester holds a request with its

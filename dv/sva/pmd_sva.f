@@ -10,6 +10,7 @@ dv/sva/pmd_dma_read_burst_checker.sv
 dv/sva/pmd_dma_read_checker.sv
 dv/sva/pmd_dma_ring_checker.sv
 dv/sva/pmd_dma_write_checker.sv
+dv/sva/pmd_dma_write_fifo_checker.sv
 dv/sva/pmd_ingest_checker.sv
 dv/sva/pmd_job_queue_checker.sv
 dv/sva/pmd_kbest_checker.sv
@@ -41,6 +42,7 @@ dv/sva/pmd_dma_read_bind.sv
 dv/sva/pmd_dma_read_burst_bind.sv
 dv/sva/pmd_dma_ring_bind.sv
 dv/sva/pmd_dma_write_bind.sv
+dv/sva/pmd_dma_write_fifo_bind.sv
 dv/sva/pmd_ingest_bind.sv
 dv/sva/pmd_job_queue_bind.sv
 dv/sva/pmd_kbest_bind.sv

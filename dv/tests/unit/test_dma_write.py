@@ -738,6 +738,8 @@ SOURCES = [
     "dv/sva/pmd_axi_checker.sv",
     "dv/sva/pmd_dma_write_checker.sv",
     "dv/sva/pmd_dma_write_bind.sv",
+    "dv/sva/pmd_dma_write_fifo_checker.sv",
+    "dv/sva/pmd_dma_write_fifo_bind.sv",
     "dv/sva/pmd_dma_aw_checker.sv",
     "dv/sva/pmd_dma_aw_bind.sv",
     "dv/tests/unit/pmd_dma_write_tb.sv",
