@@ -442,7 +442,9 @@ The ring is an array of RING_SIZE descriptors of 64 bytes at RING_BASE, each the
 words of the descriptor table in order. RING_SIZE must be a power of two from 1 to 256,
 and with any other value nothing is fetched. RING_HEAD and RING_TAIL count entries modulo
 twice RING_SIZE, so the ring is empty when they are equal and full when they differ by
-RING_SIZE. Entry ``i`` is at ``RING_BASE + 64 * (i mod RING_SIZE)``. A write to
+RING_SIZE. The DMA uses only the bits of RING_TAIL that count modulo twice RING_SIZE and
+ignores the bits above them (bits 8:3 when RING_SIZE is 4), which still read back as
+written. Entry ``i`` is at ``RING_BASE + 64 * (i mod RING_SIZE)``. A write to
 RING_BASE_LO, RING_BASE_HI or RING_SIZE sets RING_HEAD to zero. Firmware changes them only
 while RING_ENABLE is clear and RING_CTRL.BUSY reads zero, and then writes RING_TAIL.
 RING_CTRL.BUSY is set while a descriptor read is in flight or a fetched descriptor waits

@@ -599,6 +599,8 @@ Case                                Purpose
 ``ring_wrap_size_1``,               Ring wrap at both sizes, with placeholders filling the 256
 ``ring_wrap_size_256``              entries
 ``ring_tail_during_fetch``          RING_TAIL written while a descriptor read is in flight
+``ring_tail_upper_bits``            RING_TAIL written with bits set above the count modulo twice
+                                    RING_SIZE, equal to RING_HEAD and then two entries ahead
 ``ring_busy``                       RING_CTRL.BUSY set during a descriptor read and while a
                                     fetched descriptor waits for a slot, and clear otherwise
 ``ring_move``                       RING_HEAD cleared by a write of each base and size register,

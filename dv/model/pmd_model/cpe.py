@@ -192,7 +192,11 @@ class CpeModel(txn.Model):
 
     def ring_pending(self):
         ring = self.ring
-        return ring["enable"] and not ring["halted"] and self.ring_valid() and ring["head"] != ring["tail"]
+        if not (ring["enable"] and not ring["halted"] and self.ring_valid()):
+            return False
+
+        # Compare the tail modulo twice the size, ignoring its upper bits
+        return ring["head"] != ring["tail"] % (2 * ring["size"])
 
     def fetch(self):
         """Enter ring descriptors while a slot is free, or halt on a read error."""

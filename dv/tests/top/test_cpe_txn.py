@@ -161,6 +161,26 @@ def test_base_or_size_write_clears_the_head(model):
     assert model.ring["head"] == 0 and len(model.jobs) == 6
 
 
+def test_ring_tail_upper_bits_ignored(model):
+    entries = [job(job_id, group_count=1) for job_id in (1, 2, 3)]
+    for descriptor in entries:
+        load(model, descriptor, descriptor.job_id)
+    ring_setup(model, 4, entries)
+    print("RING_SIZE 4: RING_TAIL 0x1F8 equals RING_HEAD 0 modulo 8")
+    model.write_tail(0x1F8)
+    assert model.ring["head"] == 0 and not model.jobs, "the upper tail bits made the ring look full"
+    assert model.ring["tail"] == 0x1F8, "RING_TAIL keeps bits 8:0 as written"
+    print("RING_TAIL 0x1FA and 0x43 fetch entries 0 to 2")
+    model.write_tail(0x1FA)
+    assert model.ring["head"] == 2
+    model.write_tail(0x43)
+    assert model.ring["head"] == 3
+    print("bits above 8 are dropped on the write")
+    model.write_tail(0xFFFFFE03)
+    assert model.ring["tail"] == 0x003 and model.ring["head"] == 3
+    assert records(model) == [(1, 0, 0), (2, 0, 0), (3, 0, 0)]
+
+
 def test_ring_size_not_a_power_of_two(model):
     ring_setup(model, 3, [job(1)])
     model.write_tail(1)

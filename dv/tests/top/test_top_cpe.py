@@ -1459,6 +1459,37 @@ async def ring_tail_during_fetch(dut):
     await env.run(body(), 20000)
 
 
+@cocotb.test()
+async def ring_tail_upper_bits(dut):
+    env = await start(dut)
+
+    async def body():
+        await env.ring_setup(4)
+        jobs = [descriptor(env, layers=2, group_count=1) for _ in range(2)]
+        for index, job in enumerate(jobs):
+            env.place(job, draw_groups(env.rng, job))
+            env.ring_store(job, index)
+
+        # Write tails with bits set above the count modulo eight
+        for value, head in ((0x1F8, 0), (0x1FA, 2)):
+            await env.write(pk.RING_TAIL, value)
+            env.model.write_tail(value)
+            env.ring_tail = value % 8
+            readback = await env.read(pk.RING_TAIL)
+            assert readback == value, f"RING_TAIL reads {readback:#x} after a write of {value:#x}"
+            if head == 0:
+                await env.cycles(400)
+                assert not ring_reads(env), "a descriptor read for a tail equal to the head modulo 8"
+            else:
+                await env.drain()
+            observed = await env.read(pk.RING_HEAD)
+            assert observed == head == env.model.ring["head"], f"RING_HEAD {observed} after RING_TAIL {value:#x}"
+            dut._log.info("RING_TAIL %#x left RING_HEAD at %d", value, observed)
+        await env.check_registers()
+
+    await env.run(body(), 20000)
+
+
 async def ring_busy_bit(env):
     return bool(await env.read(pk.RING_CTRL) & cpe.RING_CTRL_BUSY)
 
@@ -2030,6 +2061,7 @@ CASES = {
     "ring_wrap_size_1": None,
     "ring_wrap_size_256": None,
     "ring_tail_during_fetch": None,
+    "ring_tail_upper_bits": None,
     "ring_malformed_descriptor": None,
     "submit_meets_ring": None,
     "ring_duplicate_popped": None,
