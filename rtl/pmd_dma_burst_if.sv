@@ -10,28 +10,27 @@ interface pmd_dma_burst_if #(
   import pmd_pkg::*;
 
   localparam int unsigned GROUP_W = $clog2(GROUPS);
-  localparam int unsigned SEQUENCE_W = 6;
 
   // Every LLR burst of a group formed, with the running burst count
-  logic                  formed_valid;
-  logic [   GROUP_W-1:0] formed_entry;
-  logic [SEQUENCE_W-1:0] formed_count;
+  logic                            formed_valid;
+  logic [             GROUP_W-1:0] formed_entry;
+  logic [DMA_WRITE_SEQUENCE_W-1:0] formed_count;
 
   // Status block request
-  logic                  block_valid;
-  logic                  block_ready;
-  logic [   GROUP_W-1:0] block_entry;
-  logic [AXI_ADDR_W-1:0] block_address;
-  logic [    AXIS_W-1:0] block_word;
+  logic                            block_valid;
+  logic                            block_ready;
+  logic [             GROUP_W-1:0] block_entry;
+  logic [          AXI_ADDR_W-1:0] block_address;
+  logic [              AXIS_W-1:0] block_word;
 
   // Burst address taken by the slave
-  logic                  issue_valid;
-  logic                  issue_block;
-  logic [   GROUP_W-1:0] issue_entry;
+  logic                            issue_valid;
+  logic                            issue_block;
+  logic [             GROUP_W-1:0] issue_entry;
 
   // Write response of the oldest burst
-  logic                  response_valid;
-  logic                  response_error;
+  logic                            response_valid;
+  logic                            response_error;
 
   modport burst(
       output formed_valid,

@@ -22,7 +22,6 @@ module pmd_dma_write_burst
   localparam int unsigned PAGE_W = AXI_ADDR_W - PAGE_SHIFT;
   localparam int unsigned BEAT_W = $clog2(PAGE_BEATS);
   localparam int unsigned LENGTH_W = $clog2(AXI_BURST_MAX);
-  localparam int unsigned SEQUENCE_W = 6;
   localparam int unsigned ENTRY_COUNT_W = $clog2(GROUPS + 1);
   localparam int unsigned BURST_QUEUE_DEPTH = 4;
   localparam int unsigned BURST_COUNT_W = $clog2(BURST_QUEUE_DEPTH + 1);
@@ -54,66 +53,66 @@ module pmd_dma_write_burst
   } write_beat_t;
 
   // Group queues
-  group_address_t                     address_head;
-  logic           [ENTRY_COUNT_W-1:0] address_count;
-  logic                               address_empty;
-  logic           [    POINTER_W-1:0] end_head;
-  logic           [ENTRY_COUNT_W-1:0] end_count;
-  logic                               end_empty;
-  logic                               finish;
+  group_address_t                            address_head;
+  logic           [       ENTRY_COUNT_W-1:0] address_count;
+  logic                                      address_empty;
+  logic           [           POINTER_W-1:0] end_head;
+  logic           [       ENTRY_COUNT_W-1:0] end_count;
+  logic                                      end_empty;
+  logic                                      finish;
 
   // Splitter
-  logic                               split_active;
-  logic           [      GROUP_W-1:0] split_entry;
-  logic           [       PAGE_W-1:0] split_page;
-  logic           [       PAGE_W-1:0] split_page_next;
-  logic           [       BEAT_W-1:0] split_beat;
-  logic           [    POINTER_W-1:0] split_pointer;
-  logic           [   SEQUENCE_W-1:0] formed_count;
-  logic           [    POINTER_W-1:0] split_limit;
-  logic           [    POINTER_W-1:0] available;
-  logic           [         BEAT_W:0] page_room;
-  logic           [       LENGTH_W:0] full_length;
-  logic           [       LENGTH_W:0] split_length;
-  logic           [         BEAT_W:0] beat_sum;
-  logic                               emit_full;
-  logic                               emit_tail;
-  logic                               emit;
+  logic                                      split_active;
+  logic           [             GROUP_W-1:0] split_entry;
+  logic           [              PAGE_W-1:0] split_page;
+  logic           [              PAGE_W-1:0] split_page_next;
+  logic           [              BEAT_W-1:0] split_beat;
+  logic           [           POINTER_W-1:0] split_pointer;
+  logic           [DMA_WRITE_SEQUENCE_W-1:0] formed_count;
+  logic           [           POINTER_W-1:0] split_limit;
+  logic           [           POINTER_W-1:0] available;
+  logic           [                BEAT_W:0] page_room;
+  logic           [              LENGTH_W:0] full_length;
+  logic           [              LENGTH_W:0] split_length;
+  logic           [                BEAT_W:0] beat_sum;
+  logic                                      emit_full;
+  logic                                      emit_tail;
+  logic                                      emit;
 
   // Burst queue and write address
-  data_burst_t                        burst_head;
-  logic           [BURST_COUNT_W-1:0] burst_count;
-  logic                               burst_empty;
-  logic                               burst_full;
-  logic                               aw_valid;
-  logic           [   AXI_ADDR_W-1:0] aw_address;
-  logic           [     LENGTH_W-1:0] aw_length;
-  logic                               aw_block;
-  logic           [      GROUP_W-1:0] aw_entry;
-  logic           [       AXIS_W-1:0] aw_word;
-  logic           [OUTSTANDING_W-1:0] issued;
-  logic                               can_load;
-  logic                               load_block;
-  logic                               load_data;
-  logic                               aw_take;
-  logic                               response_take;
+  data_burst_t                               burst_head;
+  logic           [       BURST_COUNT_W-1:0] burst_count;
+  logic                                      burst_empty;
+  logic                                      burst_full;
+  logic                                      aw_valid;
+  logic           [          AXI_ADDR_W-1:0] aw_address;
+  logic           [            LENGTH_W-1:0] aw_length;
+  logic                                      aw_block;
+  logic           [             GROUP_W-1:0] aw_entry;
+  logic           [              AXIS_W-1:0] aw_word;
+  logic           [       OUTSTANDING_W-1:0] issued;
+  logic                                      can_load;
+  logic                                      load_block;
+  logic                                      load_data;
+  logic                                      aw_take;
+  logic                                      response_take;
 
   // Write data
-  write_burst_t                       write_head;
-  logic           [OUTSTANDING_W-1:0] write_count;
-  logic                               write_empty;
-  logic           [     LENGTH_W-1:0] write_beat;
-  logic           [    POINTER_W-1:0] read_pointer;
-  logic                               read_issue;
-  logic                               read_last;
-  logic                               stage_valid;
-  logic                               stage_block;
-  logic                               stage_last;
-  logic           [       AXIS_W-1:0] stage_word;
-  write_beat_t                        out_head;
-  logic                               out_empty;
-  logic           [  OUT_COUNT_W-1:0] out_count;
-  logic                               w_take;
+  write_burst_t                              write_head;
+  logic           [       OUTSTANDING_W-1:0] write_count;
+  logic                                      write_empty;
+  logic           [            LENGTH_W-1:0] write_beat;
+  logic           [           POINTER_W-1:0] read_pointer;
+  logic                                      read_issue;
+  logic                                      read_last;
+  logic                                      stage_valid;
+  logic                                      stage_block;
+  logic                                      stage_last;
+  logic           [              AXIS_W-1:0] stage_word;
+  write_beat_t                               out_head;
+  logic                                      out_empty;
+  logic           [         OUT_COUNT_W-1:0] out_count;
+  logic                                      w_take;
 
   // Queue each group's address and end pointer
   pmd_dma_write_fifo #(

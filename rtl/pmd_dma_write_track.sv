@@ -15,7 +15,6 @@ module pmd_dma_write_track
           pmd_fault_if.source    fault
 );
 
-  localparam int unsigned SEQUENCE_W = 6;
   localparam int unsigned ISSUED_COUNT_W = $clog2(DMA_WRITES_OUTSTANDING + 1);
 
   typedef struct packed {
@@ -24,43 +23,43 @@ module pmd_dma_write_track
   } issued_t;
 
   // Entry state, one entry per group from its first beat to its retirement
-  logic         [        GROUPS-1:0] valid;
-  logic         [        GROUPS-1:0] closed;
-  logic         [        GROUPS-1:0] address_ready;
-  logic         [        GROUPS-1:0] formed;
-  logic         [        GROUPS-1:0] data_done;
-  logic         [        GROUPS-1:0] llr_error;
-  logic         [        GROUPS-1:0] block_issued;
-  logic         [        GROUPS-1:0] block_done;
-  logic         [        GROUPS-1:0] block_error;
-  logic         [        GROUPS-1:0] fault_sent;
-  logic         [        GROUPS-1:0] accepted;
-  logic         [        GROUPS-1:0] status_seen;
-  logic         [        SLOT_W-1:0] entry_slot           [GROUPS];
-  logic         [   GROUP_IDX_W-1:0] entry_index          [GROUPS];
-  status_word_t                      entry_word           [GROUPS];
-  logic         [    AXI_ADDR_W-1:0] entry_block          [GROUPS];
-  logic         [    SEQUENCE_W-1:0] entry_formed         [GROUPS];
-  grp_code_e                         entry_code           [GROUPS];
-  logic                              entry_job_last       [GROUPS];
-  logic                              entry_kbest          [GROUPS];
-  logic         [    RE_COUNT_W-1:0] entry_re_count       [GROUPS];
+  logic         [              GROUPS-1:0] valid;
+  logic         [              GROUPS-1:0] closed;
+  logic         [              GROUPS-1:0] address_ready;
+  logic         [              GROUPS-1:0] formed;
+  logic         [              GROUPS-1:0] data_done;
+  logic         [              GROUPS-1:0] llr_error;
+  logic         [              GROUPS-1:0] block_issued;
+  logic         [              GROUPS-1:0] block_done;
+  logic         [              GROUPS-1:0] block_error;
+  logic         [              GROUPS-1:0] fault_sent;
+  logic         [              GROUPS-1:0] accepted;
+  logic         [              GROUPS-1:0] status_seen;
+  logic         [              SLOT_W-1:0] entry_slot           [GROUPS];
+  logic         [         GROUP_IDX_W-1:0] entry_index          [GROUPS];
+  status_word_t                            entry_word           [GROUPS];
+  logic         [          AXI_ADDR_W-1:0] entry_block          [GROUPS];
+  logic         [DMA_WRITE_SEQUENCE_W-1:0] entry_formed         [GROUPS];
+  grp_code_e                               entry_code           [GROUPS];
+  logic                                    entry_job_last       [GROUPS];
+  logic                                    entry_kbest          [GROUPS];
+  logic         [          RE_COUNT_W-1:0] entry_re_count       [GROUPS];
 
   // Pointers in group order
-  logic         [       GROUP_W-1:0] alloc_pointer;
-  logic         [       GROUP_W-1:0] block_pointer;
-  logic         [       GROUP_W-1:0] retire_pointer;
+  logic         [             GROUP_W-1:0] alloc_pointer;
+  logic         [             GROUP_W-1:0] block_pointer;
+  logic         [             GROUP_W-1:0] retire_pointer;
 
   // Responses
-  issued_t                           response_head;
-  logic         [ISSUED_COUNT_W-1:0] issued_count;
-  logic         [    SEQUENCE_W-1:0] responded;
-  logic         [       GROUP_W-1:0] accept_delayed_entry;
-  logic                              retire;
-  status_word_t                      block_word;
-  grp_code_e                         retire_code;
-  logic                              retire_error;
-  logic         [         SLOTS-1:0] awaiting;
+  issued_t                                 response_head;
+  logic         [      ISSUED_COUNT_W-1:0] issued_count;
+  logic         [DMA_WRITE_SEQUENCE_W-1:0] responded;
+  logic         [             GROUP_W-1:0] accept_delayed_entry;
+  logic                                    retire;
+  status_word_t                            block_word;
+  grp_code_e                               retire_code;
+  logic                                    retire_error;
+  logic         [               SLOTS-1:0] awaiting;
 
   assign group.alloc_ready = !valid[alloc_pointer];
   assign group.alloc_entry = alloc_pointer;

@@ -77,6 +77,9 @@ package pmd_pkg;
   localparam int unsigned DMA_READS_OUTSTANDING = 8;
   localparam int unsigned DMA_WRITES_OUTSTANDING = 8;
 
+  // DMA write burst sequence numbers
+  localparam int unsigned DMA_WRITE_SEQUENCE_W = 6;
+
   // DMA read packets, counted in AXI beats
   localparam int unsigned DMA_SAMPLE_BYTES = 4;
   localparam int unsigned DMA_CH_BEATS_PER_LAYER = NR_CPE * DMA_SAMPLE_BYTES / AXI_BEAT_BYTES;

@@ -394,7 +394,6 @@ module pmd_dma_write_props
 
   // Tie the LLR bursts still to be answered to the tracker's sequence counts.
   // Bursts leave in group order, so a group's count covers every older group.
-  localparam int unsigned SEQUENCE_W = 6;
   localparam int unsigned QUEUED = 4;
   localparam int unsigned QUEUED_W = $clog2(QUEUED);
 
@@ -408,8 +407,8 @@ module pmd_dma_write_props
     logic [ISSUED_W-1:0] position;
     logic [QUEUED_W-1:0] index;
     logic [GROUP_W-1:0] owner;
-    logic [SEQUENCE_W-1:0] owed;
-    logic [SEQUENCE_W-1:0] owed_by[GROUPS];
+    logic [DMA_WRITE_SEQUENCE_W-1:0] owed;
+    logic [DMA_WRITE_SEQUENCE_W-1:0] owed_by[GROUPS];
     logic [GROUP_W-1:0] last_age;
     logic [ISSUED_W:0] issued;
     issued = ISSUED_W'(u_write.u_dma_write_checker.issued_tail -
@@ -484,13 +483,14 @@ module pmd_dma_write_props
           owner
       ) >= last_age;
     end
-    sequence_ok &= SEQUENCE_W'(u_write.u_issue.formed_count - u_write.u_track.responded) == owed;
+    sequence_ok &= DMA_WRITE_SEQUENCE_W'(u_write.u_issue.formed_count -
+        u_write.u_track.responded) == owed;
     for (int entry = 0; entry < GROUPS; entry++) begin
       if (u_write.u_track.valid[entry] && u_write.u_track.formed[entry]) begin
         if (u_write.u_track.data_done[entry]) begin
           sequence_ok &= owed_by[entry] == '0;
         end else begin
-          sequence_ok &= SEQUENCE_W'(u_write.u_track.entry_formed[entry] -
+          sequence_ok &= DMA_WRITE_SEQUENCE_W'(u_write.u_track.entry_formed[entry] -
               u_write.u_track.responded) == owed_by[entry];
         end
       end else if (u_write.u_track.valid[entry]) begin
