@@ -356,7 +356,7 @@ module pmd_dma_read
       .out    (re)
   );
 
-  // Other job fields are the job queue's and ingest's
+  // Other job fields are the job queue's and ingest's. RLAST is unused, as beats are counted.
   logic unused_job;
   assign unused_job = ^{job.start_withdraw, job.pending_valid, job.done_valid, job.done_slot,
       job.done_cut, r.last};
