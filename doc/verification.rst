@@ -350,8 +350,9 @@ Test                    Stimulus and checks
 ``test_dma_write``      CPE write engine against a small AXI write slave: LLR layout and
                         padding for every modulation and layer count, large group indices,
                         4 KB splits, held responses, SLVERR on LLR bursts and status blocks,
-                        aborted groups, throttled channels, reset in mid-burst, an access in
-                        the first cycle after reset, sustained rate
+                        aborted groups, throttled channels, the address channel held until
+                        the burst queue is full, reset in mid-burst, an access in the first
+                        cycle after reset, sustained rate
 ``test_clock_gate``     Random enables changed in either clock phase, gated edges only on
                         clock edges, an enable raised or dropped while the clock is high
 ``test_ram``            Random reads and writes of both wrappers against a dictionary, reads

@@ -624,6 +624,30 @@ async def throttled_channels(dut):
 
 
 @cocotb.test()
+async def address_held(dut):
+    """AWREADY held low while 18-word groups arrive, so that their short bursts fill the burst
+    queue, then WREADY held low while the addresses are taken, so that the write queue fills."""
+    bench = await started(dut, 11)
+
+    def pauses(cycles):
+        for _ in range(cycles):
+            yield True
+        while True:
+            yield False
+
+    bench.slave.aw.set_pause_generator(pauses(800))
+    bench.slave.w.set_pause_generator(pauses(1200))
+    job = Job(0, 0x71, 4, 0, 3, 4, 0x5000_0000)
+    bench.start(job)
+    for group in job_groups(bench, job):
+        bench.send(group)
+    await bench.drain()
+    dut._log.info("%d stall cycles of %d offered with AWREADY low for 800 cycles", bench.stall_cycles, bench.offered_cycles)
+    assert bench.stall_cycles > 0, "the LLR stream never waited, so the buffer never filled behind the held address channel"
+    bench.check()
+
+
+@cocotb.test()
 async def reset_mid_burst(dut):
     """Reset with bursts in flight, late responses after it, then a new job."""
     bench = await started(dut, 8, latency=60)
@@ -708,6 +732,7 @@ CASES = [
     "write_errors",
     "aborted_groups",
     "throttled_channels",
+    "address_held",
     "reset_mid_burst",
     "first_cycle_after_reset",
     "sustained_rate",

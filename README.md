@@ -249,3 +249,7 @@ The test suite passes with these items open. Each has its reason.
     as a known issue). At the ingest checker the group's RE packet ended 1,558 cycles before
     the interrupt and 1,251 cycles after the channel was read, while ingest took one RE
     every 16 cycles. With 6 groups the RE buffer is not full and the figure is 1,839.
+19. The write queue of the DMA write burst issue (`u_write_queue`, eight deep) is never
+    filled in any test, so `a_push_not_full` of `pmd_dma_write_fifo_checker` is not
+    exercised at that FIFO's bound. The cover point `c_full` counts all six FIFOs of a
+    build together and is hit by the others.
