@@ -350,8 +350,9 @@ Test                    Stimulus and checks
 ``test_dma_write``      CPE write engine against a small AXI write slave: LLR layout and
                         padding for every modulation and layer count, large group indices,
                         4 KB splits, held responses, SLVERR on LLR bursts and status blocks,
-                        aborted groups, throttled channels, reset in mid-burst, an access in
-                        the first cycle after reset, sustained rate
+                        aborted groups, throttled channels, the address channel held until
+                        the burst queue is full, reset in mid-burst, an access in the first
+                        cycle after reset, sustained rate
 ``test_clock_gate``     Random enables changed in either clock phase, gated edges only on
                         clock edges, an enable raised or dropped while the clock is high
 ``test_ram``            Random reads and writes of both wrappers against a dictionary, reads
@@ -599,6 +600,8 @@ Case                                Purpose
 ``ring_wrap_size_1``,               Ring wrap at both sizes, with placeholders filling the 256
 ``ring_wrap_size_256``              entries
 ``ring_tail_during_fetch``          RING_TAIL written while a descriptor read is in flight
+``ring_tail_upper_bits``            RING_TAIL written with bits set above the count modulo twice
+                                    RING_SIZE, equal to RING_HEAD and then two entries ahead
 ``ring_busy``                       RING_CTRL.BUSY set during a descriptor read and while a
                                     fetched descriptor waits for a slot, and clear otherwise
 ``ring_move``                       RING_HEAD cleared by a write of each base and size register,
@@ -848,6 +851,15 @@ response. The write proof proves these rules in its ``axi`` task with their own 
 and leaves its ``prove`` task, which proves the group and burst properties, as it was.
 The write cover task leaves out eight write bursts in flight, which lies deeper than its
 30 steps and is reached by ``test_top_cpe[write_bursts_full]``.
+
+``pmd_dma_write_fifo_checker`` is bound to every ``pmd_dma_write_fifo``, the six small
+FIFOs of the burst issue and the tracker. It keeps its own copy of the words held, as a
+shift queue, and asserts that nothing is pushed while the FIFO is full or popped while it
+is empty, that the count and the head word match its copy, that the write index leads the
+read index by the count, and that the FIFO is empty in the first cycle out of reset. Note
+that Verilator simulates two states, so the reset check compares the count and indices
+instead of looking for X. The write proof does not include this checker, and the FIFO
+rules rest on simulation.
 
 The ring and the arbiter are proved apart and meet at the arbiter's request and data
 interfaces, as the context proofs meet at the packer's ports. The arbiter proof takes as
