@@ -37,17 +37,12 @@ module pmd_core
 );
 
   localparam int unsigned KBEST_LANES = K_FAST_MAX / RE_INTERVAL;
-  localparam int unsigned KBEST_ENGINE_W = $clog2(2 * KBEST_LANES);
 
   // K-best clock domain
   logic kbest_clk_force;
   logic kbest_hold;
   logic kbest_enable;
   logic kbest_clk;
-  // The engine count is kept inside the search and matched by the issue intervals
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [KBEST_ENGINE_W-1:0] kbest_next_engine;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Control
   pmd_ctrl_if ctrl (
@@ -370,13 +365,12 @@ module pmd_core
       .NT_MAX     (NT_MAX),
       .RE_INTERVAL(RE_INTERVAL)
   ) u_kbest (
-      .clk        (kbest_clk),
-      .rst_n      (rst_n),
-      .in         (estimate),
-      .param      (param),
-      .info       (kbest_info),
-      .out        (final_list),
-      .next_engine(kbest_next_engine)
+      .clk  (kbest_clk),
+      .rst_n(rst_n),
+      .in   (estimate),
+      .param(param),
+      .info (kbest_info),
+      .out  (final_list)
   );
 
   pmd_list_llr #(

@@ -15,9 +15,7 @@ module pmd_kbest
     pmd_vec_if.sink          in,
     pmd_grp_param_if.sink    param,
     pmd_grp_info_if.sink     info,
-    pmd_kbest_list_if.source out,
-
-    output logic [ENGINE_W-1:0] next_engine
+    pmd_kbest_list_if.source out
 );
 
   localparam int unsigned DEPTH = 2 * NT_MAX;
@@ -77,7 +75,6 @@ module pmd_kbest
   // Start an RE at the root with one parent of PED zero. The n-th K-best RE after reset uses
   // engine n mod ENGINES at every level, and the RE issue keeps the same count for its busy check.
   assign accept = in.valid && in.tag.kbest;
-  assign next_engine = engine_count;
   assign link_next_valid[DEPTH] = accept;
   assign link_next_ctx[DEPTH] = in.tag.ctx;
 

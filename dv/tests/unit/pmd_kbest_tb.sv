@@ -8,7 +8,6 @@ module pmd_kbest_tb
     parameter int unsigned RE_INTERVAL = 4,
     localparam int unsigned DEPTH = 2 * NT_MAX,
     localparam int unsigned LANES = K_FAST_MAX / RE_INTERVAL,
-    localparam int unsigned ENGINE_W = $clog2(2 * LANES),
     localparam int unsigned LAYER_W = $clog2(NT_MAX),
     localparam int unsigned LEVEL_W = $clog2(PAM_MAX),
     localparam int unsigned LINKS = DEPTH + 1
@@ -44,10 +43,9 @@ module pmd_kbest_tb
     output logic [NT_MAX*Q_MAX*LI_W-1:0] out_llr,
     output logic [     NT_MAX*Q_MAX-1:0] out_missing,
 
-    output logic                gated_clk,
-    output logic                kbest_busy,
-    output logic                list_busy,
-    output logic [ENGINE_W-1:0] next_engine,
+    output logic gated_clk,
+    output logic kbest_busy,
+    output logic list_busy,
 
     output logic [              LINKS*LANES-1:0] link_start,
     output logic [              LINKS*LANES-1:0] link_last,
@@ -215,13 +213,12 @@ module pmd_kbest_tb
       .NT_MAX     (NT_MAX),
       .RE_INTERVAL(RE_INTERVAL)
   ) u_kbest (
-      .clk        (gated_clk),
-      .rst_n      (unit_rst_n),
-      .in         (vec),
-      .param      (param),
-      .info       (kbest_info),
-      .out        (final_list),
-      .next_engine(next_engine)
+      .clk  (gated_clk),
+      .rst_n(unit_rst_n),
+      .in   (vec),
+      .param(param),
+      .info (kbest_info),
+      .out  (final_list)
   );
 
   pmd_list_llr #(
