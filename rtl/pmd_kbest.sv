@@ -51,7 +51,9 @@ module pmd_kbest
 
   // Keep each context's group settings
   // Permute the zero-layer mask in place when the parameters arrive. Every allocation brings
-  // one information broadcast and then one parameter broadcast, so the mask is permuted once.
+  // one information broadcast, and a group without the malformed flag then brings one parameter
+  // broadcast, so the mask is permuted at most once. A MALFORMED or BUS_ERROR group takes no QRD,
+  // so its mask stays zero and unpermuted, and the RE issue skips its REs.
   always_ff @(posedge clk) begin
     if (info.valid) begin
       ctx_k[info.ctx]    <= info.k;
