@@ -96,7 +96,6 @@ module pmd_kbest_sorter
   logic   [    KEY_W-1:0]              incoming_key;
   logic   [    KEY_W-1:0]              key          [PARENTS];
   logic                                last_slot;
-  logic                                clear;
   head_t                               incoming;
   head_t                               current      [PARENTS];
   logic   [  PARENTS-1:0]              ahead;
@@ -109,11 +108,12 @@ module pmd_kbest_sorter
   assign loading = load_start || phase == ENGINE_LOAD;
   assign popping = phase == ENGINE_POP;
   assign last_slot = count == (slow ? RANK_W'(K_MAX - 1) : RANK_W'(K_FAST_MAX - 1));
-  assign clear = load_start;
   assign top = heads[0];
   assign pop_first = popping && count == '0;
 
   // Pick the entry to insert
+  // A load starts only in the idle phase, where the count is zero, so the count numbers the
+  // parents from the first one on.
   always_comb begin
     if (popping) begin
       incoming = '{
@@ -129,7 +129,7 @@ module pmd_kbest_sorter
       incoming = '{
           valid: in_valid,
           ped: in_child_ped[0],
-          parent: load_start ? '0 : count,
+          parent: count,
           rank: '0,
           level: in_child_level[0],
           next_ped: in_child_ped[1],
@@ -147,7 +147,7 @@ module pmd_kbest_sorter
   always_comb begin
     for (int i = 0; i < PARENTS; i++) begin
       current[i] = heads[i];
-      if (clear) begin
+      if (load_start) begin
         current[i].valid = 1'b0;
       end
       key[i]   = {ignore_ped ? '0 : current[i].ped, current[i].parent, current[i].rank};

@@ -41,6 +41,11 @@ module pmd_kbest_sorter_checker
   assert property (load_start |-> phase == 2'd0)
   else $error("engine loaded while busy");
 
+  // The count rests at zero between lists
+  count_zero_when_idle :
+  assert property (phase == 2'd0 |-> count == '0)
+  else $error("count %0d in the idle phase", count);
+
   // Every valid parent has a head and a row
   parents_within_bound :
   assert property (loading && incoming_valid |-> 32'(incoming_parent) < PARENTS)
