@@ -448,9 +448,10 @@ where it differs.
      - Fixed. Every stage from the QRD output register to the R inversion's filter takes
        a group only when it is empty, so each ready is the full flag of its own stage
        (``!prep_full`` at the R inversion, ``!metric_valid`` at the selector). A group
-       moves at most every other cycle per stage, and the R inversion's interval grows
-       by one cycle (32 and 155 cycles, against a QRD interval of 40 and 144 and a
-       minimum group period of 48 and 192).
+       moves at most every other cycle per stage and every third cycle out of the QRD's
+       output register, and the R inversion's interval grows by one cycle (32 and 155
+       cycles, against a QRD interval of 40 and 144 and a minimum group period of 48 and
+       192).
    * - ``param.valid`` (``pmd_grp_param_if``)
      - R inversion
      - Over 12,000: the MVE staging registers 576 (2,304), the K-best row stores 9,120

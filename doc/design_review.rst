@@ -312,9 +312,10 @@ AR5 on are what it found.
        read enable of all 104 row-store macros in the same cycle.
      - high
      - The QRD reads a finished group only into an empty output register, so the enable
-       no longer depends on the ready. A group can leave at most every other cycle. The
-       selector's two stages and the R inversion's three now also take a group only when
-       empty, so the R inversion's ready reaches no other stage.
+       no longer depends on the ready. A group leaves the QRD at most every third cycle,
+       because the read is decided a cycle ahead (RR1). The selector's two stages and the
+       R inversion's three now also take a group only when empty, so the R inversion's
+       ready reaches no other stage.
      - ``make synth SYNTH_TOP=pmd_top_cpe ABC_AREA=1 CORNERS=WC`` (+412.9 ps, run
        before the selector and R inversion changes, which no full-top synthesis has
        timed yet); ``test_qrd`` back_to_back_interval; the take-when-empty assertions of
