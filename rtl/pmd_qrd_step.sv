@@ -438,7 +438,7 @@ module pmd_qrd_step
         result_q_im[Q_INDEX_W'(final_tag.column-COLUMN_W'(NT_MAX))] <= final_out_im;
       end
       if (final_pivot) begin
-        result_small <= final_out_re < QR_W'(RANK_THRESHOLD);
+        result_small <= final_out_re < $signed(QR_W'(RANK_THRESHOLD));
       end
     end
     result_slot <= final_tag.slot;
