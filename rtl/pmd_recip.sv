@@ -33,9 +33,9 @@ module pmd_recip
   logic saturated[STAGES];
   logic [RECIP_M_W-1:0] mantissa[STAGES];
   logic [RECIP_Z_W-1:0] z[STAGES];
-  logic [PRODUCT_W-1:0] product[STAGES];
-  logic [DELTA_W-1:0] delta[STAGES];
-  logic [UPDATE_W-1:0] update[STAGES];
+  logic [PRODUCT_W-1:0] product[RECIP_ITER];
+  logic [DELTA_W-1:0] delta[RECIP_ITER];
+  logic [UPDATE_W-1:0] update[RECIP_ITER];
   logic [RECIP_IN_W-1:0] value;
   logic [RECIP_POS_W-1:0] leading_one;
   logic [RECIP_M_W-1:0] normalized;
@@ -80,40 +80,40 @@ module pmd_recip
     z[1] <= recip_seed(normalized[RECIP_M_W-2-:RECIP_SEED_BITS]);
   end
 
+  // Carry the operand and tag
   for (genvar stage = 2; stage < STAGES; stage++) begin : g_stage
-    localparam int unsigned STEP = (stage - 2) % ITER_STAGES;
-
-    // Carry the operand and tag
     always_ff @(posedge clk) begin
       tag[stage] <= tag[stage-1];
       position[stage] <= position[stage-1];
       saturated[stage] <= saturated[stage-1];
       mantissa[stage] <= mantissa[stage-1];
     end
+  end
 
-    if (STEP == 0) begin : g_product
-      // Multiply the mantissa by the estimate
-      always_ff @(posedge clk) begin
-        z[stage] <= z[stage-1];
-        product[stage] <= mantissa[stage-1] * z[stage-1];
-      end
-    end else if (STEP == 1) begin : g_delta
-      // Subtract the scaled product from two
-      always_ff @(posedge clk) begin
-        z[stage] <= z[stage-1];
-        delta[stage] <= TWO - DELTA_W'(product[stage-1] >> (RECIP_Z_FRAC - 1));
-      end
-    end else if (STEP == 2) begin : g_update
-      // Multiply the estimate by the correction
-      always_ff @(posedge clk) begin
-        z[stage] <= z[stage-1];
-        update[stage] <= z[stage-1] * delta[stage-1];
-      end
-    end else begin : g_round
-      // Round the new estimate
-      always_ff @(posedge clk) begin
-        z[stage] <= RECIP_Z_W'((update[stage-1] + HALF) >> RECIP_Z_FRAC);
-      end
+  for (genvar iteration = 0; iteration < RECIP_ITER; iteration++) begin : g_iteration
+    localparam int unsigned FIRST = 2 + ITER_STAGES * iteration;
+
+    // Multiply the mantissa by the estimate
+    always_ff @(posedge clk) begin
+      z[FIRST] <= z[FIRST-1];
+      product[iteration] <= mantissa[FIRST-1] * z[FIRST-1];
+    end
+
+    // Subtract the scaled product from two
+    always_ff @(posedge clk) begin
+      z[FIRST+1] <= z[FIRST];
+      delta[iteration] <= TWO - DELTA_W'(product[iteration] >> (RECIP_Z_FRAC - 1));
+    end
+
+    // Multiply the estimate by the correction
+    always_ff @(posedge clk) begin
+      z[FIRST+2] <= z[FIRST+1];
+      update[iteration] <= z[FIRST+1] * delta[iteration];
+    end
+
+    // Round the new estimate
+    always_ff @(posedge clk) begin
+      z[FIRST+3] <= RECIP_Z_W'((update[iteration] + HALF) >> RECIP_Z_FRAC);
     end
   end
 
