@@ -410,7 +410,7 @@ Term                           Module                     Reason
                                                           low in reset and high out of it.
 ``awvalid``, ``wvalid``,       ``pmd_dma_write_burst``    No write burst in reset. ``bready`` is
 ``bready``                                                low in reset and high out of it.
-Force input of the K-best      ``pmd_regs``, ``pmd_core`` Gate open in reset, so that every gated
+Force input of the K-best      ``pmd_core``               Gate open in reset, so that every gated
 clock gate                                                flop sees the reset edge
 ============================== ========================== =========================================
 

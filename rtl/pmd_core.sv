@@ -350,7 +350,7 @@ module pmd_core
       .enable      (kbest_enable)
   );
 
-  // Hold the clock on in reset, so that every gated flop sees it
+  // Hold the clock on in reset, so that every gated flop sees the reset edge
   assign kbest_hold = kbest_clk_force || !rst_n;
 
   pmd_clock_gate u_kbest_clock_gate (

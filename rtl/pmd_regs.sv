@@ -102,7 +102,6 @@ module pmd_regs
   logic                            ring_hit;
 
   // Register state
-  logic                            kbest_force;
   logic                            ring_enable;
   logic                            submit_overflow;
   logic        [   IRQ_CAUSES-1:0] irq_enable;
@@ -242,7 +241,7 @@ module pmd_regs
       case (address)
         ADDR_ID: read_data = ID_VALUE;
         ADDR_BUILD: read_data = BUILD_VALUE;
-        ADDR_CTRL: read_data = word_t'({ring_enable, kbest_force});
+        ADDR_CTRL: read_data = word_t'({ring_enable, kbest_clk_force});
         ADDR_IRQ_ENABLE: read_data = word_t'(irq_enable);
         ADDR_IRQ_STATUS: read_data = word_t'(irq_status);
         ADDR_ABORT_STATUS: read_data = word_t'({abort_id, 6'd0, abort_found, abort_done});
@@ -271,12 +270,12 @@ module pmd_regs
   // Control, status and interrupt enables
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      kbest_force     <= 1'b0;
+      kbest_clk_force <= 1'b0;
       submit_overflow <= 1'b0;
       irq_enable      <= '0;
     end else begin
       if (write_access && address == ADDR_CTRL && pstrb[0]) begin
-        kbest_force <= pwdata[0];
+        kbest_clk_force <= pwdata[0];
       end
       if (submit_refused) begin
         submit_overflow <= 1'b1;
@@ -288,9 +287,6 @@ module pmd_regs
       end
     end
   end
-
-  // The K-best clock runs through reset so that its flops see the reset edge
-  assign kbest_clk_force = kbest_force || !rst_n;
 
   // Staging image
   always_ff @(posedge clk) begin

@@ -592,7 +592,6 @@ async def reset_first_access_and_mid_traffic(dut):
     dut.rst_n.value = 0
     await ReadOnly()
     assert int(dut.irq.value) == 0, "irq high in the first reset cycle"
-    assert int(dut.kbest_clk_force.value) == 1, "K-best clock not forced in reset"
     for _ in range(3):
         await FallingEdge(dut.clk)
         dut.penable.value = 1
