@@ -15,9 +15,7 @@ module pmd_kbest
     pmd_vec_if.sink          in,
     pmd_grp_param_if.sink    param,
     pmd_grp_info_if.sink     info,
-    pmd_kbest_list_if.source out,
-
-    output logic [ENGINE_W-1:0] next_engine
+    pmd_kbest_list_if.source out
 );
 
   localparam int unsigned DEPTH = 2 * NT_MAX;
@@ -53,7 +51,9 @@ module pmd_kbest
 
   // Keep each context's group settings
   // Permute the zero-layer mask in place when the parameters arrive. Every allocation brings
-  // one information broadcast and then one parameter broadcast, so the mask is permuted once.
+  // one information broadcast, and a group without the malformed flag then brings one parameter
+  // broadcast, so the mask is permuted at most once. A MALFORMED or BUS_ERROR group takes no QRD,
+  // so its mask stays zero and unpermuted, and the RE issue skips its REs.
   always_ff @(posedge clk) begin
     if (info.valid) begin
       ctx_k[info.ctx]    <= info.k;
@@ -77,7 +77,6 @@ module pmd_kbest
   // Start an RE at the root with one parent of PED zero. The n-th K-best RE after reset uses
   // engine n mod ENGINES at every level, and the RE issue keeps the same count for its busy check.
   assign accept = in.valid && in.tag.kbest;
-  assign next_engine = engine_count;
   assign link_next_valid[DEPTH] = accept;
   assign link_next_ctx[DEPTH] = in.tag.ctx;
 
