@@ -5,8 +5,7 @@ The core (``pmd_core``) is shared by both builds and is wired from units that ta
 SystemVerilog interfaces. Work runs at two rates. The group path (ingest, QRD, selector,
 R inversion) handles one channel matrix per resource-block group, and the RE path (RE
 issue, matrix-vector engine, one of the two detectors, packer) handles one received
-vector per RE interval. This page gives what you need to read the RTL: how the units
-hand work on, their latencies, and the rules that keep the RE path free of backpressure.
+vector per RE interval.
 
 Units
 -----
@@ -36,8 +35,8 @@ Module              Files                         Role
 ``pmd_pack``        ``pmd_pack*.sv``              Reorder buffer, gain, clip, beats, status
 =================== ============================= ============================================
 
-RAMs are instantiated through ``pmd_ram_sp`` and ``pmd_ram_1r1w`` and the K-best clock
-gate through ``pmd_clock_gate``.
+RAMs are instantiated through ``pmd_ram_1r1w`` and the K-best clock gate through
+``pmd_clock_gate``. The one-port wrapper ``pmd_ram_sp`` is tested but not used.
 
 Core ports
 ----------
@@ -108,10 +107,14 @@ latches, each of which drives a ``latched_`` signal of a RAM wrapper, and the cl
 latch.
 
 Both mappings behave the same at the wrapper ports. Read data appears in the cycle after
-the read and holds until the next read. A read of the word being written in the same
-cycle returns the old word, and a write through ``pmd_ram_sp`` returns the old word too.
-The Liberty views of the macros do not define these cases, so the simulation models in
-``dv/macros`` follow the flop mapping, and no user may rely on them. Out of reset, a unit
+the read and holds until the next read, and the units rely on that hold (``pmd_lmmse_llr``
+reads one store word for several layers, and the packer's drain holds a read word until it
+is taken). The simulation models in ``dv/macros`` and the flop mapping hold the data, but
+the Liberty views of the macros do not state it, so the macros that are finally used must
+be checked for it. A read of the word being written in the same cycle returns the old
+word, and a write through ``pmd_ram_sp`` returns the old word too. The Liberty views do not
+define these cases either, so the models follow the flop mapping, and no user may rely on
+them. Out of reset, a unit
 must never read a word of a ``pmd_ram_1r1w`` in the cycle in which it writes that word,
 and the RAM checker (``pmd_ram_checker``) fails a simulation that does. At the first reset
 edge the enables still come from flops that hold their power-up values, so a RAM may then
@@ -491,8 +494,10 @@ where it differs.
        (about 40 bits)
      - Decoded in the same cycle from the context copies (held, malformed, ready, and
        the slot's abort bit), the gap, credit and drain counters
-     - Kept for now. The unit alone is routed with +833.0 ps of setup slack at the slow corner (``make pnr
-       SYNTH_TOP=pmd_re_issue_syn``). A registered decision, as in the packer, fixes it
+     - Kept for now. The unit alone is routed with +271.9 ps of setup slack at the slow
+       corner (``make pnr SYNTH_TOP=pmd_re_issue_syn``), on a path from the abort input
+       through the bank select to a read-enable latch (results document, Layout). A
+       registered decision, as in the packer, fixes it
        if the full top fails here, but every interval rule of the issue (gap, drain,
        credits) counts from the decision cycle and has to move with it.
    * - ``accept`` of ``pmd_lmmse_llr``
@@ -544,12 +549,13 @@ where it differs.
        the path to every row-store macro. The read is now decided a cycle ahead and
        registered, so a group leaves at most every third cycle, far faster than the QRD
        interval. A read in a reset cycle is harmless, because its data reach only the
-       output register, whose valid is reset. Placement buffers the net. The full tops
-       have not been synthesized with this change yet.
+       output register, whose valid is reset. Placement buffers the net. Both full tops
+       have been synthesized with this change, and no path through the read enable misses
+       setup (results document, Full tops).
    * - ``fetch_column`` of ``pmd_qrd_step``, the next step's ``serve_column``
      - QRD
-     - 3,897 loads on each of three bits and 2,001 on three more, in the handset netlist
-       (7,793 on each of seven bits in the CPE)
+     - 3,873 loads on each of three bits and 1,977 on three more, in the handset netlist
+       (7,745 on each of seven bits in the CPE)
      - Small logic on the step's sequence count and pivot, both flops
      - Kept. It selects the column that the next step reads from its column buffer
        and the normalizer's channel copy, so its loads are mux selects, two gates from
@@ -557,22 +563,32 @@ where it differs.
    * - ``next_ctx`` of ``pmd_kbest_level``, the read address of the next level's row
        store
      - K-best
-     - 2,471 loads on one bit and 1,618 on another, in the handset netlist
+     - 2,463 loads on one bit and 1,648 on another, in the handset netlist
      - The context field of the queue entry that the level's read index points to
      - Kept. The row stores of the K-best levels are in flops, so the address is the
        select of a 32-entry read mux whose output is registered. It must be timed again
        when a K-best level is laid out.
    * - Input register enable of ``pmd_rinv`` (``in.valid && in.ready``)
      - R inversion
-     - 1,642 loads in the handset netlist (5,490 in the CPE)
+     - 1,642 loads in the handset netlist (5,480 in the CPE)
      - The AND of the selector's output valid and ``!prep_full``, both flops
      - Kept. One gate from flops. The entries outside the job's layers are masked, not
        assigned zero, because an assigned zero maps as a reset under this enable, and the
        flop map then puts shared high-fanout terms behind it (design review RR7). The QRD
        normalizer's capture is written the same way for the same reason.
+   * - ``prep_take`` of ``pmd_rinv``
+     - R inversion
+     - 6,172 loads in the CPE netlist: the inverse stage registers (``inverse_q_re``,
+       ``inverse_tree_re`` and the rest) and the start of the back substitution
+     - The AND of the prep stage's done term and ``!inverse_full``. The done term compares
+       the count of returned reciprocals with the expected count and checks the stage's
+       full, issue, diagonal and settle flops.
+     - Kept, with no fix chosen. It is a few gates from flops, but its timing after
+       placement is not known, because the R inversion has been laid out only by
+       sub-module and each wrapper drives the back substitution's start from a flop.
    * - ``inverse_take`` of ``pmd_rinv``
      - R inversion
-     - 5,372 loads in the CPE netlist: the parameter registers that the filter stage
+     - 5,374 loads in the CPE netlist: the parameter registers that the filter stage
        loads (``param.kb_r_re``, ``param.kb_r_im`` and the rest) and the start of the
        filter and scale
      - The AND of ``inverse_full``, the back-substitution's done flop and the filter
@@ -617,7 +633,9 @@ clusters of sinks with BUFx24 buffers only, and then balances the two with delay
 In the QRD row store every sink is four or five buffers deep, and each stage takes 35 to
 90 ps at the slow corner. The 1,170 flops of the wrapper are pulled between their pins on
 the die edge and the macros, so the sinks spread over most of the die and the leaf nets
-are long. At 15 % utilization the tree is 222 to 301 ps at the slow corner and 135 to
+are long. At 15 % utilization (``make pnr SYNTH_TOP=pmd_qrd_rows_syn
+CORE_UTILIZATION=15``, through an earlier row-store wrapper that
+``syn/pmd_ram_1r1w_syn.sv`` has replaced) the tree is 222 to 301 ps at the slow corner and 135 to
 198 ps at the fast corner, so against the clock port the 591 input flops missed hold by up
 to 184.2 ps before repair, and the repair stopped at the flow's buffer limit. At 30 %
 utilization the tree is 224 to 268 ps and 131 to 168 ps. A virtual clock with a fixed
@@ -673,7 +691,9 @@ and those flops get the same gate. The cost is one gate on the D path of each su
 and the enable and reset logic that ABC can no longer merge. In the register file and job
 queue with the CPE's parameters, where most flops have a reset, the map adds 17 % cells
 and 10 % area (21,514 cells and 2,794 um^2, against 18,347 and 2,548 with the flow's own
-mapping). In the DMA, where few flops have one, the area is within 0.1 %.
+mapping). These are from ``make synth SYNTH_TOP=pmd_job_queue_tb SYNTH_PARAMS="CPE 1"
+ABC_AREA=1`` with the files of that unit's gate-level run in the results document, once
+with the map and once with ``DFF_MAP_FILE=``. In the DMA, where few flops have one, the area is within 0.1 %.
 
 The map does not make every reset robust against X. Where Yosys folds a clear into the
 reset and the reset into the enable, and the enable depends on the flop's own output, the
@@ -691,10 +711,10 @@ Area by unit
 synthesized hierarchy, and ``make unit-bits`` counts the bits that each unit keeps in
 flops, as registers or as arrays of 4,096 bits or fewer, with its adder bits, multipliers
 and macros. The results document (Area by unit) gives both tables for both tops. In the
-handset the K-best unit takes 57 % of the area and the QRD 20 %, and in the CPE the K-best
-unit takes 40 % and the QRD 38 %. These runs predate the last K-best cut in the table below, the row that each
-K-best layer hands on, and the cuts of the RE tag fields and of the handset's DMA-only
-state that followed it. By bits in flops after every cut, the K-best unit holds 61 % of
+handset the K-best unit takes 56.3 % of the area and the QRD 20.8 %, and in the CPE the
+K-best unit takes 39.2 % and the QRD 37.9 % (``make synth SYNTH_TOP=pmd_top_hs
+ABC_AREA=1`` and ``make synth SYNTH_TOP=pmd_top_cpe ABC_AREA=1 CORNERS=WC``, on the
+current RTL). By bits in flops after every cut, the K-best unit holds 61 % of
 the handset and 40 % of the CPE, and the QRD 22 % and 39 %. R inversion comes next in
 both, at 6 % of the area or less, and every other unit is below 5 %.
 
