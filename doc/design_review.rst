@@ -102,7 +102,10 @@ Architecture review
      - medium
      - One micro-rotation per stage, rotations ordered as a tree, and a QRD stage that
        holds several groups.
-     - ``test_qrd`` back_to_back_interval (40 and 144 cycles against 48 and 192); ``make synth SYNTH_TOP=pmd_qrd_tb SYNTH_MEMORY_MAX_BITS=8192``
+     - ``test_qrd`` back_to_back_interval (40 and 144 cycles against 48 and 192); the
+       layout of one QRD tree level, routed with positive setup slack at both corners
+       (``make pnr SYNTH_TOP=pmd_qrd_level_syn``, results document, Layout). No result of
+       a synthesis of the whole QRD is recorded.
 
 Second review
 -------------

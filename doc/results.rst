@@ -3,7 +3,8 @@ Results
 
 The block is built for one 425 MHz clock (a period of 2,353 ps) on ASAP7 with the stock
 OpenROAD flow. Every run on this page uses the configuration in ``syn/config.mk`` and the
-constraints in ``syn/constraints.sdc``, and each row names the command that you run to
+constraints in ``syn/constraints.sdc``, except where its Flop mapping column names an
+earlier flop mapping or port constraint, and each row names the command that you run to
 repeat it. Run times and memory were measured on a shared 8-core machine while other
 builds ran. The figures of the simulations, the accuracy runs, the proofs, coverage and
 mutants are in the README (Measured results).
@@ -97,7 +98,7 @@ through its unit test top or through a wrapper in ``syn/``, and each run names t
 unit's sources and that top in ``SYNTH_FILES``, as the unit's test lists them. The test
 tops have wide flat ports, so the pin count sets the die size. The port delays are timed
 from the clock pin of one register of the block (Port constraints in the
-microarchitecture document).
+microarchitecture document), except in the QRD tree level row.
 
 .. list-table::
    :header-rows: 1
@@ -414,7 +415,7 @@ except the QRD row store, which has the CPE's size. The wrapper itself comes las
        rtl/pmd_ram_1r1w_tile.sv rtl/pmd_ram_1r1w.sv``
    * - ``syn/pmd_select_cpe_syn.sv``
      - Selector at the CPE's size, with its inputs shifted in and its outputs folded onto
-       70 pins
+       32 pins, 70 pins in all
      - ``rtl/pmd_qrd_out_if.sv rtl/pmd_table_if.sv rtl/pmd_select.sv``
 
 The CPE selector's own ports (9,399 of them) are more than the about 5,650 pin positions
@@ -466,9 +467,10 @@ What the layouts leave out
   that logic are not laid out. These are the K-best row store's write data, which in the
   design includes a 16 x 16 pivot square with no register after it, and the level logic in
   front of the expander.
-- The RE issue is the only unit with macros and logic together that has been routed
-  whole. The K-best row stores run on the gated clock in the design, and no layout has a
-  row store behind the clock gate (README, known issues).
+- The RE issue, ``pmd_mve`` and ``pmd_dma`` are the units with macros and logic together
+  that have been routed whole. Of the row stores on the gated K-best clock, only the row
+  store of layer 0 has been routed behind the clock gate, and the gate there drives far
+  fewer sinks than in the whole K-best unit (README, Known issues).
 - The macros need 50 ps of hold, and the clock tree reaches them after the flops that
   drive them. Before the latches at the macro inputs, hold was repaired with buffers on
   estimated parasitics and the QRD row store ended 5.9 ps short after detailed routing
@@ -557,8 +559,9 @@ These are the ten nets with the most loads in each netlist, from ``make fanout``
 ``make synth`` runs after synthesis. Loads are counted through buffers and across the kept
 hierarchy, per bit, and a net without an RTL name is named by the cells that drive it. The
 clocks are left out: 82,144 loads on ``clk`` and 149,024 on the gated K-best clock in the
-handset, and 243,388 and 181,479 in the CPE. The microarchitecture document (Timing)
-gives the reason each of these nets is kept.
+handset, and 243,388 and 181,479 in the CPE. The microarchitecture document gives the
+reason each of these nets is kept (Timing), apart from ``rst_n``, which it covers under
+Reset.
 
 .. list-table:: Handset
    :header-rows: 1
@@ -611,7 +614,10 @@ Area by unit
 ~~~~~~~~~~~~
 
 The cells and area of each unit come from the synthesized hierarchy of the two netlists
-above. The DMA row adds up its kept modules. The share is of the top's area, and the rest
+above. The DMA row adds up the cells and area of the four kept modules that it names. Its
+macros also count the 2 of the write engine's buffer RAM (``u_buffer_ram`` of
+``pmd_dma_write``), which is outside those modules, so the column adds up to the top's
+188. The share is of the top's area, and the rest
 of the area is the glue logic of the tops and the core.
 
 .. list-table::
@@ -741,7 +747,7 @@ of the area is the glue logic of the tops and the core.
      - Not in this build
      - 50,760
      - 7,657
-     - 2
+     - 4
      - 1.5 %
    * - Top
      - 2,400,116
@@ -1042,7 +1048,8 @@ the DMA files of ``rtl/pmd_cpe.f`` with the package, the interfaces and the RAM 
      rtl/pmd_dma_write.sv rtl/pmd_dma_fault_merge.sv rtl/pmd_dma_read_side.sv rtl/pmd_dma.sv \
      rtl/pmd_axi_write_port.sv rtl/pmd_axi_read_port.sv syn/pmd_dma_syn.sv"
 
-Verilator needs about 21 kB a cell, about 50 GB for the handset netlist and 80 GB for the
+Verilator needs about 21 kB a cell (1.92 GB for the ``pmd_mve`` block of 89,211 cells in the
+handset block build above), about 50 GB for the handset netlist and 80 GB for the
 CPE netlist built flat (an extrapolation), so ``make gate`` builds a top as block
 libraries, one per kept module of 10,000 cells or more. ``make gate GATE_TOP=pmd_top_cpe``
 runs ``test_top_cpe[lmmse_then_kbest16]`` on the CPE netlist built that way, but it has
