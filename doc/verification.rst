@@ -1,8 +1,8 @@
 Verification
 ============
 
-The block is verified against one fixed-point transaction model written from the
-specification by engineers who did not read the RTL. Expected values in every test come
+The block is verified against one fixed-point transaction model, written from the
+specification and not from the RTL. Expected values in every test come
 from that model (``dv/model/pmd_model/fixed.py`` for arithmetic, ``txn.py`` for jobs,
 packets and registers) or from the float64 references in ``reference.py``, never from the
 design. The CPE model (``cpe.py``) adds the DMA to the handset rules. It reads every
@@ -651,7 +651,7 @@ held. Every packet of the job begun by then must be sent whole, and none may beg
 it. A header that is offered and not taken at the abort is not reached. In every stall
 seen ingest had taken the header and the first payload beat of the packet it stopped on,
 or it stopped inside an RE payload with the third beat of an RE offered (beat 55 of 96
-on the default seed). Known issue 11 in the README gives a reading of these stalls, by which
+on the default seed). The README (Known issues) gives a reading of these stalls, by which
 none can leave a header waiting at the CPE top.
 
 The specification bounds fault capture from the block accepting the input beat. In the
@@ -997,7 +997,7 @@ load average of 13 to 17, 11 to 60 minutes apart. Times are wall time with the p
 time of the task's processes in parentheses, in seconds. The last column is one run of
 ``make formal`` with three jobs. The serial ``make formal`` with two jobs per proof file
 took 2,294 s on this machine in an earlier run and 24 minutes in a CI run. In the last CI
-run, beside the simulations, ``make formal`` took 523 s.
+run, beside the simulations, ``make formal`` took 255 s (Continuous integration).
 
 ========================= ====== =========== =========== ================
 Task                      Result Before      After       ``make formal``
@@ -1241,7 +1241,7 @@ runs it in place of a plain ``make test``.
 ================================================ ============ ============================
 Measure                                          Result       Run
 ================================================ ============ ============================
-Lines of ``rtl/``                                91.9 %       ``make coverage``
+Lines of ``rtl/``                                92.0 %       ``make coverage``
 Branches of ``rtl/``                             92.2 %       ``make coverage``
 Cover points by checker and build                190          ``make coverage``
 Required cover points hit, by checker and build  153 of 153   ``make coverage``
@@ -1251,7 +1251,8 @@ Lines and branches are also counted per instance. Functions that run only at ela
 such as the macro choice of the RAM wrappers and the parent limit of the K-best sorter,
 count as never-run lines, and the sorter engines of the first two levels, which have one
 and eight parents, leave part of each loop unrun. These account for most of the drop from
-94.4 % to 91.3 % of lines when the sorter engines were sized by level.
+94.4 % to 91.3 % of lines in the ``make coverage`` runs before and after the sorter
+engines were sized by level.
 
 Cover points
 ~~~~~~~~~~~~
@@ -1293,10 +1294,9 @@ with ``yes`` wherever a test reaches it. The check names each point that the lis
 You can run it alone on a merged file with
 ``python3 dv/cover_points.py build/coverage/coverage.dat``.
 
-The table above is from one full ``make coverage TEST_JOBS=5`` on the default seeds, in
-which 385 tests passed and one known issue failed as expected, before the QRD row-store
-read was gated in reset. The CI run (see Continuous integration) gave the same line,
-branch and required point figures with all 386 tests passing. The five cases below were
+The table above is from the CI run (see Continuous integration), in which ``make
+coverage`` passed 418 tests on the default seeds. ``fault_capture_rank_deficient`` of the
+CPE top, a known issue, was added after that run and is not in these figures. The five cases below were
 added to reach points that the suite had missed. Before them, 119 of the then 124 required
 points were hit.
 
@@ -1407,7 +1407,8 @@ gate from ``dv/tests/gate/pmd_gate_cells.sv``. With the flow's sequential models
 are table primitives, the DMA write engine netlist stopped after its first LLR burst in all
 ten ``test_dma_write`` cases, for every seed tried, while Icarus ran the same netlist and
 testbench like the RTL. Those builds also took 27 minutes and wrote 68 MB of C++, against
-5 minutes and 12 MB with the project's models.
+5 minutes and 12 MB with the project's models (``make gate GATE_TOP=pmd_dma_syn``, before
+and after the build took the project's sequential models).
 
 ``make gate`` builds the netlist in Verilator and runs it under cocotb tests whose expected
 values come from the model, as at RTL (``dv/tests/gate/gate_tests.py``):
@@ -1457,7 +1458,7 @@ is verilated and compiled on its own into a library (Verilator ``--lib-create``)
 with the smaller modules below it, and the block above it, or the testbench build, takes
 the Verilog wrapper that Verilator writes for the library and links the library. The
 blocks are built children first and largest first, in ``build/sim/gate_blocks``, with
-``GATE_JOBS`` builds at a time (3 unless you set it). Verilator needs about 20 kB a cell,
+``GATE_JOBS`` builds at a time (3 unless you set it). Verilator needs about 21 kB a cell (results document, Gate-level runs),
 so a block is started only while the blocks in their Verilator step hold no more than
 ``GATE_CELLS_AT_ONCE`` cells (150,000 unless you set it). Modules whose netlists are the
 same share one library, and a library is reused while its netlist, the wrappers of its
@@ -1515,10 +1516,10 @@ Cell models
 ~~~~~~~~~~~
 
 Icarus needs about 10 kB for each cell instance of the flow's models when it compiles a
-netlist, and 3.7 kB when it runs it, so the handset netlist would need about 25 GB to
-compile. Nearly all of it goes to the module instance itself. With every cell written as
-one continuous assignment in a module of its own, a K-best expander of 39,624 cells took
-449 MB to compile and 151 MB to run, against 428 MB and 156 MB with the flow's models.
+netlist, and 3.7 kB when it runs it, so the handset netlist would need about 24 GB to
+compile (the cost of one more cell, below). Nearly all of it goes to the module instance itself. With every cell written as
+one continuous assignment in a module of its own, a K-best expander of 39,624 cells,
+compiled alone in Icarus outside ``make``, took 449 MB to compile and 151 MB to run, against 428 MB and 156 MB with the flow's models.
 ``make gate-x`` therefore simulates the flow's cells without their module instances.
 ``dv/tests/gate/primitive_netlist.py`` writes a copy of the netlist into the build folder
 in which each instance of a one-output combinational cell is one UDP, and each flop, latch
@@ -1560,7 +1561,7 @@ Netlist               Cells     Cell models   ``iverilog``   ``vvp``
 ===================== ========= ============= ============== =========
 
 The cost of one more cell was measured on leaf units cut from a handset netlist and
-compiled alone, from 40,000 to 160,000 cells with the flow's models and from 160,000 to
+compiled and run alone in Icarus, outside ``make`` and with no recorded command, from 40,000 to 160,000 cells with the flow's models and from 160,000 to
 600,000 with the primitive netlist. It is 10.2 kB in the compile and 3.7 kB in the run
 with the flow's models, and 2.7 kB and 0.72 kB with the primitive netlist. A cut of 1.0
 million cells took 2.76 GB to compile and 0.74 GB to run as a primitive netlist. At these

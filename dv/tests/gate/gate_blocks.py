@@ -263,7 +263,7 @@ def build(blocks, work_dir, sources, verilator_args, make_args, jobs, cells_at_o
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         while pending or running:
             # Start the largest ready block first, so that the last ones to finish are small.
-            # Verilator needs about 20 kB a cell, so the cells in flight bound the memory.
+            # Verilator needs about 21 kB a cell, so the cells in flight bound the memory.
             # A block left verilated by an interrupted build needs only its C++ compiled.
             ready = [block for block in pending if all(child in wrappers for child in block["children"])]
             ready.sort(key=lambda block: (-_verilated(block, work_dir), -block["cells"]))
