@@ -104,7 +104,9 @@ root, so you run the tools from there.
 
 ## Measured results
 
-Each figure names the command that measured it. Targets are the requirements'.
+Each figure names the command that measured it. A target comes from the requirements,
+from the interface specification, or from the minimum group period (48 cycles in the
+handset and 192 in the CPE), and a row without one says so.
 
 | Quantity | Target | Measured | Measured by |
 | --- | --- | --- | --- |
@@ -116,14 +118,14 @@ Each figure names the command that measured it. Targets are the requirements'.
 | CPE RE rate, K-best K=8, same job | 8 cycles per RE | 7.994 | `make test` (`test_top_cpe[throughput_kbest8]`) |
 | CPE RE rate, K-best K=16, same job | 16 cycles per RE | 15.983 | `make test` (`test_top_cpe[throughput_kbest16]`) |
 | LLRs and status of both tops against the fixed-point model | equal | equal in every top-level case | `make test` (`test_top_hs`, `test_top_cpe`) |
-| LLR slope of the fixed-point model against float max-log, 4x4, every modulation, both detectors, uncorrelated channels | none set; the test asks for slope 1 within 0.05 | 0.999 to 1.003 | `make test` (`test_llr_slope`) |
-| LLR scale against float max-log times the gain, 4x4 and 8x8, every modulation, both detectors, 3 channels, at the BER 1e-3 point and 6 dB above | none set; the test asks for a median ratio of 0.933 to 1.072 and at most 1e-3 of the signs reversed | 0.9985 to 1.0211, every one of the 72 points | `make accuracy ACCURACY_ARGS="--no-ml --llr-only"`, and a subset in `make test` (`test_llr_scale`) |
+| LLR slope of the fixed-point model against float max-log, 4x4, every modulation, both detectors, uncorrelated channels | None set. The test asks for slope 1 within 0.05. | 0.999 to 1.003 | `make test` (`test_llr_slope`) |
+| LLR scale against float max-log times the gain, 4x4 and 8x8, every modulation, both detectors, 3 channels, at the BER 1e-3 point and 6 dB above | None set. The test asks for a median ratio of 0.933 to 1.072 and at most 1e-3 of the signs reversed. | 0.9985 to 1.0211, every one of the 72 points | `make accuracy ACCURACY_ARGS="--no-ml --llr-only"`, and a subset in `make test` (`test_llr_scale`) |
 | BER gap to float64 max-log at 1e-3, 4x4, 3 modulations, 2 detectors, 3 channels | 0.3 dB | -0.10 to +0.09 dB | `make accuracy ACCURACY_ARGS="--build hs"` |
 | The same for the 8x8 model | 0.3 dB | -0.04 to +0.14 dB | `make accuracy ACCURACY_ARGS="--build cpe --no-ml"` |
 | Fault capture after the faulty input, handset, worst case measured | 2,000 cycles | 571 | `make test` (`test_top_hs[fault_capture_latency]`) |
 | Capture of a received-sample overflow in the last RE, K=16, 4-RB groups, handset / CPE | 2,000 cycles | 14 / 121 | `make test` (`test_top_hs[fault_capture_y_overflow]`, `test_top_cpe[fault_capture_y_overflow]`) |
 | Capture of read BUS_ERROR, write BUS_ERROR and RING_FETCH after the error response | 2,000 cycles | 4 / 3 / 9 | `make test` (`test_top_cpe[fault_capture_latency]`) |
-| Capture of RANK_DEFICIENT after the last beat of a singular channel, CPE, K=16, 4-RB groups, RE buffer full | 2,000 cycles | 2,809 (known issue 18) | `make test` (`test_top_cpe[fault_capture_rank_deficient]`) |
+| Capture of RANK_DEFICIENT after the last beat of a singular channel, CPE, K=16, 4-RB groups, RE buffer full | 2,000 cycles | 2,809 (Known issues) | `make test` (`test_top_cpe[fault_capture_rank_deficient]`) |
 | QRD initiation interval, handset / CPE | 48 / 192 cycles | 40 / 144 | `make test` (`test_qrd`) |
 | DMA read side, cycles per 8-layer 2-RB group at read latency 64 / 128 | 192 | 97 / 124 | `make test` (`test_dma_read[sustained_rate]`) |
 | Job queue neither loses nor duplicates a completion, with reset in any cycle | proof | proved (k-induction) | `make formal` |
@@ -180,8 +182,11 @@ The test suite passes with these items open. Each has its reason.
    simulation in which a `pmd_ram_1r1w` reads, out of reset, the word that it writes in the
    same cycle. At the first reset edge the enables still hold their power-up values and
    such a read can happen, but its data are discarded (Storage in the microarchitecture
-   document).
-   Arrays of 4,096 bits or fewer stay in flops.
+   document). The units also rely on a macro's read data holding until the next read
+   (`pmd_lmmse_llr` reads one store word for several layers, and the packer's drain holds
+   a read word until it is taken). The macro models and the flop mapping hold it, but the
+   macros' Liberty views do not state it, so the macros that are finally used must be
+   checked for it. Arrays of 4,096 bits or fewer stay in flops.
 4. Area is far above the review's estimate (303,188 um^2 for the handset, 507,129 um^2
    for the CPE), and 61 % of the handset's bits in flops are in the K-best levels (results
    document, Area by unit). Every item without a throughput reason that the
@@ -229,8 +234,10 @@ The test suite passes with these items open. Each has its reason.
     simulation only. The context and packer proofs are of the handset build.
 14. The nets above 2,000 loads in the synthesized tops are one or two gates from flops and
     are kept until their units are laid out (Timing in the microarchitecture document).
-    The RE issue decides each issue in the cycle in which it reads the RE buffer's macros,
-    with +833.0 ps of setup slack in its own layout.
+    The RE issue decides each issue in the cycle in which it reads the RE buffer's macros.
+    Its own layout has +271.9 ps of setup slack at the slow corner (`make pnr
+    SYNTH_TOP=pmd_re_issue_syn`), on a path from the abort input through the bank select
+    to a read-enable latch (results document, Layout).
 15. Both synthesized tops pass `make gate-x`, and the handset netlist passes `make gate`
     with `test_top_hs[lmmse_then_kbest16]`, on the netlists of the full-top synthesis of
     the current RTL. The CPE top has run at RTL only and its DMA at gate level through a
