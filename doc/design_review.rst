@@ -320,8 +320,8 @@ AR5 on are what it found.
        R inversion's three now also take a group only when empty, so the R inversion's
        ready reaches no other stage.
      - ``make synth SYNTH_TOP=pmd_top_cpe ABC_AREA=1 CORNERS=WC`` (+412.9 ps, run
-       before the selector and R inversion changes, which no full-top synthesis has
-       timed yet); ``test_qrd`` back_to_back_interval; the take-when-empty assertions of
+       before the selector and R inversion changes, which the later full-top syntheses
+       of the results document, Full tops, include); ``test_qrd`` back_to_back_interval; the take-when-empty assertions of
        ``pmd_select_checker`` and ``pmd_rinv_checker``
    * - AR5
      - The microarchitecture document allowed every parameter store enable to be
