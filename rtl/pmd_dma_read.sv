@@ -18,6 +18,11 @@ module pmd_dma_read
   localparam int unsigned BEAT_SHIFT = $clog2(AXI_BEAT_BYTES);
   localparam int unsigned PAGE_BEATS = AXI_BOUNDARY_BYTES / AXI_BEAT_BYTES;
   localparam int unsigned PAGE_W = $clog2(PAGE_BEATS);
+  localparam int unsigned RE_BEATS = DMA_RE_BEATS_PER_RB / RE_PER_RB;
+
+  // RE slots kept spare for beats that neither count holds: the stream's output beat, the
+  // beats in ingest's input buffer, a part-written RE and the cycle-old room
+  localparam int unsigned ROOM_SPARE_RES = 3;
 
   typedef enum logic [1:0] {
     PLAN_IDLE,
@@ -80,6 +85,7 @@ module pmd_dma_read
   logic        [DMA_BURST_W-1:0] burst_beats;
   logic        [DMA_BURST_W-1:0] size_beats;
   logic                          room_ok;
+  logic                          channel_paced;
   logic                          issue;
   logic                          packet_end;
   logic                          job_end;
@@ -171,7 +177,16 @@ module pmd_dma_read
 
   // Issue once the stream buffer has room for the whole burst
   assign room_ok = (to_re ? re_control.room : ch_control.room) >= DMA_BUFFER_COUNT_W'(burst_beats);
-  assign issue = plan_state == PLAN_ISSUE && room_ok && (!ar.valid || ar.ready) && !abort_current &&
+
+  // Read a channel only once the RE buffer can take every RE beat held here and the whole
+  // RE packet of its group. Ingest then never waits on the RE buffer between a channel's
+  // read and the QRD, which a rank-deficient channel at K=16 cannot afford.
+  assign channel_paced = to_re ||
+      32'(flush.re_room) * RE_BEATS + 32'(re_control.room) >=
+      DMA_RE_BUFFER_BEATS + 32'(current.re_beats) + ROOM_SPARE_RES * RE_BEATS;
+
+  assign issue = plan_state == PLAN_ISSUE && room_ok && channel_paced && (!ar.valid || ar.ready) &&
+      !abort_current &&
       inflight_count != (INFLIGHT_W + 1)'(DMA_READS_OUTSTANDING) &&
       !(packet_first && (to_re ? re_control.packet_full : ch_control.packet_full));
   assign packet_end = packet_left == beats_t'(burst_beats);

@@ -1,17 +1,22 @@
-// Abort flush, DMA to ingest
+// Abort flush and RE buffer room, between the DMA and ingest
 
 interface pmd_flush_if (
     input logic clk,
     input logic rst_n
 );
 
+  import pmd_pkg::*;
+
   // Beats or reads of an aborted job are still on their way to ingest
-  logic busy;
+  logic              busy;
 
-  modport dma(output busy);
+  // Free RE slots in the RE buffer, a cycle old
+  logic [RE_BUF_W:0] re_room;
 
-  modport ingest(input busy);
+  modport dma(output busy, input re_room);
 
-  modport monitor(input busy);
+  modport ingest(input busy, output re_room);
+
+  modport monitor(input busy, input re_room);
 
 endinterface

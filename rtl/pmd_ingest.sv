@@ -523,6 +523,15 @@ module pmd_ingest #(
     end
   end
 
+  // Report the free RE slots to the DMA
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flush.re_room <= '0;
+    end else begin
+      flush.re_room <= (RE_BUF_W + 1)'(RE_BUF_DEPTH) - occupancy;
+    end
+  end
+
   assign rebuf.write_enable   = re_payload_take;
   assign rebuf.write_address  = write_pointer[RE_BUF_W-1:0];
   assign rebuf.write_lane     = re_lane;

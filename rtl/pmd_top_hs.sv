@@ -128,6 +128,10 @@ module pmd_top_hs
   // Without a DMA an abort has nothing to flush, so ingest ends the job at once
   assign flush.busy            = 1'b0;
 
+  // No DMA paces its reads by the RE buffer room
+  logic unused_re_room;
+  assign unused_re_room = ^flush.re_room;
+
   pmd_core #(
       .NR         (NR_HS),
       .NT_MAX     (NT_MAX_HS),

@@ -75,7 +75,8 @@ module pmd_dma_syn
     input logic                      job_abort_valid,
     input logic [        SLOT_W-1:0] job_abort_slot,
 
-    output logic flush_busy,
+    output logic              flush_busy,
+    input  logic [RE_BUF_W:0] re_room,
 
     // Packet streams to ingest
     output logic              ch_tvalid,
@@ -215,6 +216,7 @@ module pmd_dma_syn
   end
 
   assign flush_busy            = flush.busy;
+  assign flush.re_room         = re_room;
 
   // Map the streams
   assign ch_tvalid             = ch.tvalid;

@@ -18,7 +18,8 @@ module pmd_dma_read_props
     input logic                   r_error,
     input logic                   r_last,
     input logic                   ch_tready,
-    input logic                   re_tready
+    input logic                   re_tready,
+    input logic  [    RE_BUF_W:0] re_room
 );
 
   logic first_cycle;
@@ -82,6 +83,7 @@ module pmd_dma_read_props
   assign u_r.last = r_last;
   assign u_ch.tready = ch_tready;
   assign u_re.tready = re_tready;
+  assign u_flush.re_room = re_room;
 
   pmd_dma_read u_read (
       .clk  (clk),

@@ -54,6 +54,7 @@ module pmd_dma_read_gate_tb
     input  logic                     job_abort_valid,
     input  logic [       SLOT_W-1:0] job_abort_slot,
     output logic                     flush_busy,
+    input  logic [       RE_BUF_W:0] re_room,
 
     // Packet streams
     output logic              ch_tvalid,
@@ -171,6 +172,7 @@ module pmd_dma_read_gate_tb
       .job_abort_valid   (job_abort_valid),
       .job_abort_slot    (job_abort_slot),
       .flush_busy        (flush_busy),
+      .re_room           (re_room),
       .ch_tvalid         (ch_tvalid),
       .ch_tready         (ch_tready),
       .ch_tdata          (ch_tdata),

@@ -174,6 +174,7 @@ module pmd_dma_write_gate_tb
       .job_abort_valid   (1'b0),
       .job_abort_slot    ('0),
       .flush_busy        (),
+      .re_room           ('0),
       .ch_tvalid         (),
       .ch_tready         (1'b1),
       .ch_tdata          (),

@@ -54,6 +54,7 @@ module pmd_dma_read_tb
     input  logic                     job_abort_valid,
     input  logic [       SLOT_W-1:0] job_abort_slot,
     output logic                     flush_busy,
+    input  logic [       RE_BUF_W:0] re_room,
 
     // Packet streams
     output logic              ch_tvalid,
@@ -187,6 +188,7 @@ module pmd_dma_read_tb
   assign job.done_slot = '0;
   assign job.done_cut = 1'b0;
   assign flush_busy = flush.busy;
+  assign flush.re_room = re_room;
 
   // Streams
   assign ch_tvalid = ch.tvalid;

@@ -70,6 +70,9 @@ CHANNEL, RE = 0, 1
 FAULT_BUS_ERROR = 11
 FAULT_RING_FETCH = 12
 RE_INTERVAL = 8
+RE_BUFFER_RES = 512
+RE_ROOM_SPARE = 3
+RE_BEATS = NR * SAMPLE_BYTES // BEAT_BYTES
 SLOTS = 4
 
 
@@ -346,6 +349,7 @@ class Bench:
         self.flush_busy = {}
         self.ring_busy = {}
         self.head_clear = False
+        self.re_room = RE_BUFFER_RES
 
     async def start(self):
         dut = self.dut
@@ -359,6 +363,7 @@ class Bench:
                      "job_abort_slot", "ch_tready", "re_tready", "write_fault_valid", "ring_head_clear",
                      "write_fault_code", "write_fault_job_id", "write_fault_group_index"):
             getattr(dut, name).value = 0
+        dut.re_room.value = self.re_room
 
         # Sample the outputs only after a rising edge in reset, because a clock that starts
         # at 1 falls at time zero, before any edge has reset the flops
@@ -394,6 +399,7 @@ class Bench:
         self.ring_busy[self.cycle] = int(dut.ring_busy.value)
         dut.ring_head_clear.value = int(self.head_clear)
         self.head_clear = False
+        dut.re_room.value = self.re_room
 
         # Streams
         for sink in self.sinks.values():
@@ -826,6 +832,57 @@ async def read_errors(dut):
     bench.check_protocol()
 
 
+def _channel_reads(bench, job, group):
+    address = job.address(CHANNEL, group)
+    return [r for r in bench.slave.requests if r["id"] == ID_DATA and r["addr"] == address]
+
+
+async def _paced_at(bench, job, group, needed, what):
+    """Hold the RE room one RE short of needed and check that the channel of group is not
+    read, then give that RE and check that it is."""
+    dut = bench.dut
+    bench.re_room = needed - 1
+    for _ in range(300):
+        await bench.step()
+    assert not _channel_reads(bench, job, group), f"{what}: channel read with {needed - 1} REs of room"
+    bench.re_room = needed
+    await bench.run_until(lambda: _channel_reads(bench, job, group), 40, f"{what}: channel read")
+    dut._log.info("channel_paced: %s read with %d REs of room, not with %d", what, needed, needed - 1)
+
+
+@cocotb.test()
+async def channel_paced(dut):
+    """A group's channel is read only once the RE buffer has room for its REs, the RE beats
+    that the DMA holds and the spare REs."""
+    bench = _bench(dut, latency=12, seed_offset=9)
+    bench.re_room = 0
+    await bench.start()
+    bench.sinks[RE].ready_probability = 0.0
+    job = bench.pool.job(layers=8, rbs=2, groups=2, channel_offset=0, re_offset=0)
+    group_res = 12 * job.rbs
+    bench.job_pulse = job
+
+    # Nothing is held at the first group
+    await _paced_at(bench, job, 0, group_res + RE_ROOM_SPARE, "group 0")
+
+    # The RE packet of group 0 stays whole in the stream buffer, as ingest takes nothing
+    held = group_res * RE_BEATS
+    first, end = job.address(RE, 0), job.address(RE, 1)
+    requested = lambda: sum(  # noqa: E731
+        r["len"] + 1 for r in bench.slave.requests if r["id"] == ID_DATA and first <= r["addr"] < end
+    )
+    await bench.run_until(lambda: requested() == held, 200, "RE bursts of group 0")
+    needed = -(-held // RE_BEATS) + group_res + RE_ROOM_SPARE
+    await _paced_at(bench, job, 1, needed, "group 1")
+
+    bench.sinks[RE].ready_probability = 1.0
+    bench.re_room = RE_BUFFER_RES
+    await bench.run_until(lambda: len(bench.sinks[RE].packets) == job.groups, 2000, "both RE packets")
+    bench.check_packets([job])
+    bench.check_protocol()
+    assert not bench.faults, bench.faults
+
+
 @cocotb.test()
 async def page_splits(dut):
     """Buffers that start just below a 4 KB boundary split their bursts there."""
@@ -1087,7 +1144,7 @@ async def reset_mid_traffic(dut):
 
 TESTCASES = ["ring_fetch", "ring_read_error", "fault_merge", "group_reads", "read_errors",
              "page_splits", "sustained_rate", "abort_mid_job", "reset_mid_traffic",
-             "ring_busy", "ring_head_clear"]
+             "ring_busy", "ring_head_clear", "channel_paced"]
 
 
 @pytest.mark.parametrize("testcase", TESTCASES)
