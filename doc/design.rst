@@ -57,7 +57,8 @@ Port             Interface            Use
                                       and group index zero in the handset)
 ``job``          ``pmd_job_if``       Job start and abort, seen by the DMA as a monitor
 ``flush``        ``pmd_flush_if``     ``busy`` while the DMA drains an aborted job (tied
-                                      low in the handset)
+                                      low in the handset), and ``re_room``, the free
+                                      slots of the RE buffer (unused in the handset)
 ``group_status`` ``pmd_status_if``    One pulse per status beat that leaves the packer
 ``retired``      ``pmd_status_if``    One pulse per group whose status has left the block
 ``ring``         ``pmd_ring_if``      Ring registers and the ring descriptor submit
@@ -863,6 +864,17 @@ first burst is issued. Ingest can therefore see both headers of a group before a
 data is in, and a buffer only ever waits for ingest to take data that ingest is able to
 take. This matters because an RE packet of a 4-RB group (96 buffer beats) is larger than
 the 64-beat RE buffer.
+
+A channel burst is also held until ingest's RE buffer can take the group's whole RE packet
+and every RE beat that the RE stream holds or has reserved, with 3 REs spare. Ingest
+registers the free slots of its RE buffer on ``re_room`` of ``pmd_flush_if``. The spare
+covers what neither count holds: the beat in the stream's output register, the two beats
+of ingest's input buffer, an RE whose lanes are part written, and the cycle of the
+register. Without the hold, a channel read with a full RE buffer at K=16 waits in the stream
+buffer for the previous group's REs and in ingest for its own, about 1,250 cycles, before
+the QRD takes it, and with the QRD's own 1,540 cycles RANK_DEFICIENT misses the 2,000-cycle
+capture bound. The hold costs no throughput, because it waits only while the RE buffer is
+nearly full, which it is only when the RE path is the slower side.
 
 Each buffer beat gives two stream beats, the low half first. The registered output of the
 buffer RAM holds the beat being sent, and the next RAM read is issued with the handshake of

@@ -91,11 +91,12 @@ Architecture review
        cycles.
      - high
      - Every fault is captured when it is detected, with per-code counters and an
-       interrupt cause.
+       interrupt cause. The CPE DMA reads a group's channel only once the RE buffer can
+       take the group's REs, so a channel is never held behind REs on its way to the QRD.
      - ``test_top_hs[fault_capture_latency]``, ``test_top_cpe[fault_capture_latency]``
        (BUS_ERROR and RING_FETCH), ``test_top_cpe[fault_capture_y_overflow]``, and
-       ``test_top_cpe[fault_capture_rank_deficient]``, which misses the bound with the RE
-       buffer full (2,809 cycles, README known issue 18)
+       ``test_top_cpe[fault_capture_rank_deficient]`` (1,753 cycles, with the channel read
+       held for RE buffer room); ``test_dma_read`` channel_paced
    * - DR11
      - Two CORDIC micro-rotations per stage miss the clock, and a chained column step at
        one per stage exceeds the group period.

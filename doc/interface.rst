@@ -477,7 +477,16 @@ when its stream buffer has room for all of its data (32 beats for channel matric
 REs), so ``m_axi_rready`` is always high. This holds one RE every 8 cycles at 8 layers,
 64-QAM and 2-RB groups for any read latency up to 128 cycles. The header beat of a packet is
 offered once the packet's first burst has been issued, without waiting for its data,
-because an RE packet of a 4-RB group is larger than the RE buffer.
+because an RE packet of a 4-RB group is larger than the RE stream buffer.
+
+The channel matrix of a group is read only when the core's RE buffer, which holds 512 REs,
+has room for every RE of the group, every RE whose beats the DMA has requested and not yet
+passed to ingest (a part RE counted whole), and 3 REs more. The room is taken a cycle old.
+Ingest therefore never waits for RE buffer room between the read of a channel and the end
+of its group's RE packet, and a channel reaches the QRD soon after it is read, whatever
+the RE rate. With a slow detector (K=16) the channel read waits instead, and the wait
+costs no throughput, because the RE buffer holds far more REs than one read latency
+covers.
 
 An error response on any beat of a group's reads makes the group BUS_ERROR. The failing
 beat's data is replaced by zero and the packet is passed on whole, and the group then

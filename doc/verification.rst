@@ -346,7 +346,9 @@ Test                    Stimulus and checks
                         group reads against memory with throttled AR and R, read errors,
                         4 KB splits, sustained rate at read latency 64 and 128,
                         abort in mid-job with the flush held until the job's input is
-                        complete, reset in mid-traffic, fault merge order
+                        complete, reset in mid-traffic, fault merge order, channel reads
+                        held until the RE buffer room covers the group and the RE beats
+                        held, and issued at exactly that room
 ``test_dma_write``      CPE write engine against a small AXI write slave: LLR layout and
                         padding for every modulation and layer count, large group indices,
                         4 KB splits, held responses, SLVERR on LLR bursts and status blocks,
@@ -564,12 +566,12 @@ Case                                Purpose
 ``abort_flush_between_groups``      The same, aborted once group 0 is read whole
 ``abort_drained_read_error``        Error response on a read in flight at an abort, captured as
                                     BUS_ERROR of the group read, which no group carries
-``abort_held_re_buffer_full``       Every write response held until ingest stops on a full RE
-                                    buffer, then the job of 40 one-layer QPSK groups is aborted
-                                    inside an RE packet, with the next group's channel packet
-                                    begun and not yet matched. A job with the same ID follows
-``abort_held_unissued_reads``       The same with 4-RB groups, aborted inside an RE packet whose
-                                    later reads the DMA had not yet issued
+``abort_held_re_buffer_full``       Every write response held until the RE buffer has no room
+                                    for another group, then the job of 40 one-layer QPSK groups
+                                    is aborted between groups, with the next group's channel not
+                                    read. A job with the same ID follows
+``abort_held_unissued_reads``       The same with 4-RB groups, whose RE packets are larger than
+                                    the DMA's RE stream buffer
 ``abort_held_context_wait``         The same with a read error on every group, so that all 32
                                     contexts are held and a read group waits for one at the abort
 ``completion_after_last_response``  No record or interrupt while the last status block's response
@@ -585,10 +587,10 @@ Case                                Purpose
                                     in the last RE of the last of six K=16 groups of 4 RBs,
                                     captured within 2,000 cycles of the R handshake of its beat
 ``fault_capture_rank_deficient``    A singular channel with sigma 1 in the last of sixteen K=16
-                                    groups of 4 RBs, read while ingest holds RE beats back on a
-                                    full RE buffer. RANK_DEFICIENT must be captured within 2,000
-                                    cycles of the R handshake of the channel's last beat (README,
-                                    known issues)
+                                    groups of 4 RBs, whose read the DMA holds for RE buffer room
+                                    (more than 16 cycles after the burst before it).
+                                    RANK_DEFICIENT must be captured within 2,000 cycles of the R
+                                    handshake of the channel's last beat (DR10)
 ``write_bursts_full``               Every write response held while 8-layer 64-QAM groups leave:
                                     8 write bursts in flight for 400 cycles, counted at the ports
                                     and by the AXI checker, and no ninth address offered
@@ -643,16 +645,17 @@ also pass on a design that drops such packets at ingest without the flush.
 
 In the ``abort_held`` cases the memory holds every write response, so the LLR output stops
 and ingest soon stops taking input. The case waits until neither stream has moved for 400
-cycles and aborts there. From the same checker handshakes it checks that the RE stream
-offers a payload beat of a begun packet of the job, untaken from the ABORT write until the
-abort acts, and then, by case, that the next group's channel packet is begun and held,
-that the DMA has not issued every read of the held RE packet, or that all 32 contexts are
-held. Every packet of the job begun by then must be sent whole, and none may begin after
-it. A header that is offered and not taken at the abort is not reached. In every stall
-seen ingest had taken the header and the first payload beat of the packet it stopped on,
-or it stopped inside an RE payload with the third beat of an RE offered (beat 55 of 96
-on the default seed). Known issue 11 in the README gives a reading of these stalls, by which
-none can leave a header waiting at the CPE top.
+cycles and aborts there. Because the DMA reads a channel only once the RE buffer can take
+its group's REs, a job held by the RE buffer stops between groups. From the same checker
+handshakes the two RE buffer cases check that every packet of the job that ingest has
+begun is taken whole by the ABORT write, and from the read requests that the next
+group's channel has not been read. The context case checks that the RE stream offers a
+payload beat of a begun packet of the job, untaken from the ABORT write until the abort
+acts, and that all 32 contexts are held. Every packet of the job begun by then must be sent
+whole, and none may begin after it. A header that is offered and not taken at the abort is
+not reached. In the context case ingest had taken the header and the first payload beat
+of both packets it stopped on (default seed). Known issue 11 in the README gives a reading of these
+stalls, by which none can leave a header waiting at the CPE top.
 
 The specification bounds fault capture from the block accepting the input beat. In the
 CPE the block accepts a beat at its R handshake, because ``m_axi_rready`` is always high,
@@ -674,7 +677,7 @@ Cycles from a read error response to its capture     ``fault_capture_latency``  
 Cycles from a write error response to its capture    ``fault_capture_latency``          2,000    3
 Cycles from a descriptor read error to RING_FETCH    ``fault_capture_latency``          2,000    9
 Cycles from an overflowing sample's R beat, K=16     ``fault_capture_y_overflow``       2,000    121
-Cycles from a singular channel's last R beat, K=16   ``fault_capture_rank_deficient``   2,000    2,809
+Cycles from a singular channel's last R beat, K=16   ``fault_capture_rank_deficient``   2,000    1,753
 ==================================================== ================================== ======== ========
 
 The whole CPE file, build included, took 1,467 seconds on one worker of a shared machine,

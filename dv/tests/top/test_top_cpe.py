@@ -779,27 +779,23 @@ def check_held_point(env, job, point, held):
         else f"{name} not held"
         for name, stall in stalls.items()
     )
+    if point != "context wait":
+        # The DMA reads no channel until the RE buffer can take its group's REs, so a job
+        # held by the RE buffer stops between groups, with the next channel not read
+        packets = [packet for name in ("ch", "re") for packet in probe.packets[name] if packet["job_id"] == job.job_id]
+        open_packets = [packet for packet in packets if packet["end"] is None or packet["end"] > first]
+        assert packets and not open_packets, f"{point}: packets of job {job.job_id} open at the abort: {open_packets}"
+        group = max(packet["group"] for packet in packets) + 1
+        assert group < job.group_count, f"{point}: every group of job {job.job_id} taken before the abort"
+        issued = issued_beats(env, job.channel_addr + group * cpe.channel_bytes(job.layers), cpe.channel_bytes(job.layers))
+        assert issued == 0, f"{point}: channel of group {group} read before the abort ({issued} beats)"
+        return shown + f", groups 0 to {group - 1} taken whole, channel of group {group} not read"
     held_re = stalls["re"]
     assert held_re and held_re["job_id"] == job.job_id and held_re["beat"] > 0, (
         f"{point}: RE stream not held inside a begun packet of job {job.job_id} through the abort: {shown}"
     )
-    group = held_re["group"]
-    if point == "RE buffer full":
-        # The next group's channel packet is begun, and ingest cannot have matched it,
-        # because its RE header has not been taken
-        held_ch = stalls["ch"]
-        assert held_ch and held_ch["group"] == group + 1 and held_ch["beat"] > 0, (
-            f"{point}: channel packet of group {group + 1} not begun and held at the abort: {shown}"
-        )
-    elif point == "RE reads not issued":
-        issued = issued_beats(env, job.re_addr + group * cpe.re_bytes(job.res), cpe.re_bytes(job.res))
-        whole = cpe.re_bytes(job.res) // BEAT_BYTES
-        assert issued < whole, f"{point}: every read of RE packet {group} issued before the abort ({issued} beats)"
-        shown += f", {issued} of the packet's {whole} beats requested"
-    else:
-        assert held == pk.CONTEXTS, f"{point}: {held} contexts held at the abort, expected {pk.CONTEXTS}: {shown}"
-        shown += f", {held} contexts held"
-    return shown
+    assert held == pk.CONTEXTS, f"{point}: {held} contexts held at the abort, expected {pk.CONTEXTS}: {shown}"
+    return shown + f", {held} contexts held"
 
 
 async def abort_held_input(env, point):
@@ -1177,10 +1173,9 @@ async def fault_capture_y_overflow(dut):
 
 @cocotb.test()
 async def fault_capture_rank_deficient(dut):
-    # K=16 and 4-RB groups again, with enough groups that the RE buffer is full when the
-    # last group's singular channel is read, so that group enters the QRD late
+    # K=16 and 4-RB groups again, with enough groups that the RE buffer fills before the
+    # last group's singular channel is read, so that the read has to wait for RE buffer room
     env = await start(dut)
-    env.probe = IngestProbe(dut)
 
     async def body():
         await env.write(pk.IRQ_ENABLE, pk.IRQ_FAULT)
@@ -1220,10 +1215,15 @@ async def fault_capture_rank_deficient(dut):
             last, taken[first], taken[final], raised, latency, raised - taken[first],
         )  # fmt: skip
 
-        # Check that ingest was holding back RE beats as the channel arrived
-        held = env.probe.stalled("re", taken[final], taken[final])
-        assert held is not None, f"RE stream not held at cycle {taken[final]}, the RE buffer was not full"
-        dut._log.info("ingest held RE beat %d of group %d from cycle %d", held["beat"], held["group"], held["first"])
+        # Check that the channel's read waited for RE buffer room after the bursts before it,
+        # which it does only while the RE buffer is close to full
+        reads = job_reads(env, job)
+        channel_read = next(cycle for cycle, address in reads if address == first)
+        before = max(cycle for cycle, _ in reads if cycle < channel_read)
+        dut._log.info("channel read %d cycles after the burst before it", channel_read - before)
+        assert channel_read - before > 2 * RE_INTERVAL, (
+            f"channel read {channel_read - before} cycles after the burst before it, the RE buffer was not full"
+        )
         await env.drain()
         await env.check_registers()
         assert latency <= FAULT_BOUND, f"captured {latency} cycles after the channel's last beat"
@@ -2013,9 +2013,7 @@ CASES = {
     "descriptor_read_error": None,
     "fault_capture_latency": None,
     "fault_capture_y_overflow": None,
-    "fault_capture_rank_deficient": (
-        "RANK_DEFICIENT of the last of 16 K=16 groups of 4 RBs captured 2,809 cycles after its channel's last beat"
-    ),
+    "fault_capture_rank_deficient": None,
     "write_bursts_full": None,
     "fault_merge_both_sides": None,
     "abort_flush_channel_packet": None,

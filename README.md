@@ -123,7 +123,7 @@ Each figure names the command that measured it. Targets are the requirements'.
 | Fault capture after the faulty input, handset, worst case measured | 2,000 cycles | 571 | `make test` (`test_top_hs[fault_capture_latency]`) |
 | Capture of a received-sample overflow in the last RE, K=16, 4-RB groups, handset / CPE | 2,000 cycles | 14 / 121 | `make test` (`test_top_hs[fault_capture_y_overflow]`, `test_top_cpe[fault_capture_y_overflow]`) |
 | Capture of read BUS_ERROR, write BUS_ERROR and RING_FETCH after the error response | 2,000 cycles | 4 / 3 / 9 | `make test` (`test_top_cpe[fault_capture_latency]`) |
-| Capture of RANK_DEFICIENT after the last beat of a singular channel, CPE, K=16, 4-RB groups, RE buffer full | 2,000 cycles | 2,809 (known issue 18) | `make test` (`test_top_cpe[fault_capture_rank_deficient]`) |
+| Capture of RANK_DEFICIENT after the last beat of a singular channel, CPE, K=16, 4-RB groups, channel read held for RE buffer room | 2,000 cycles | 1,753 | `make test` (`test_top_cpe[fault_capture_rank_deficient]`) |
 | QRD initiation interval, handset / CPE | 48 / 192 cycles | 40 / 144 | `make test` (`test_qrd`) |
 | DMA read side, cycles per 8-layer 2-RB group at read latency 64 / 128 | 192 | 97 / 124 | `make test` (`test_dma_read[sustained_rate]`) |
 | Job queue neither loses nor duplicates a completion, with reset in any cycle | proof | proved (k-induction) | `make formal` |
@@ -154,7 +154,9 @@ The test suite passes with these items open. Each has its reason.
    issue, `pmd_mve`, `pmd_dma`, a `pmd_ram_1r1w` of 256 x 128, the K-best clock gate, the
    QRD's tree level and row store, the K-best expander, sorter engine and row store (also
    behind the clock gate), and the R inversion's back substitution, filter and scale. Not
-   laid out: `pmd_lmmse_llr`, `pmd_list_llr` and `pmd_pack`. Detailed routing of about
+   laid out: `pmd_lmmse_llr`, `pmd_list_llr` and `pmd_pack`. The `pmd_dma` layout is
+   older than the hold of a channel read for RE buffer room, which adds the `re_room`
+   input and one compare to the read burst issue. Detailed routing of about
    50,000 cells takes 16 to 20 GB here, so these units are laid out one at a time. Two
    layouts of `pmd_ingest` through its test top (40,566 cells) did not finish: the first
    was stopped for memory in detailed routing at 20 % (10.5 GB) beside two full-top
@@ -243,9 +245,3 @@ The test suite passes with these items open. Each has its reason.
 17. The clock gate's scan-enable pin carries the functional force of the K-best clock and
     the reset (`pmd_clock_gate`), so a scan insertion that takes over that pin must move
     both onto the enable.
-18. In the CPE at K=16 with 4-RB groups and a full RE buffer, RANK_DEFICIENT of the last
-    of 16 groups is captured 2,809 cycles after the R handshake of its channel's last beat,
-    against the specification's 2,000 (`test_top_cpe[fault_capture_rank_deficient]`, kept
-    as a known issue). At the ingest checker the group's RE packet ended 1,558 cycles before
-    the interrupt and 1,251 cycles after the channel was read, while ingest took one RE
-    every 16 cycles. With 6 groups the RE buffer is not full and the figure is 1,839.
