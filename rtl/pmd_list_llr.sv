@@ -22,9 +22,13 @@ module pmd_list_llr
   localparam int unsigned CHUNK_W = $clog2(RE_INTERVAL);
   localparam int unsigned DIFF_W = PED_W + 1;
   localparam int unsigned PRODUCT_W = DIFF_W + RECIP_Z_W;
-  localparam int unsigned WIDE_W = PRODUCT_W + LI_W;
-  localparam logic signed [LI_W-1:0] LLR_MAX = {1'b0, {(LI_W - 1) {1'b1}}};
-  localparam logic signed [LI_W-1:0] LLR_MIN = {1'b1, {(LI_W - 1) {1'b0}}};
+  localparam int unsigned RIGHT_MAX = PRODUCT_W + 1;
+  localparam int unsigned LEFT_MAX = LI_W;
+  localparam int unsigned ROUNDED_W = PRODUCT_W + 2;
+  localparam int unsigned SHIFTED_W = PRODUCT_W + LEFT_MAX;
+  localparam int unsigned AMOUNT_W = $clog2(RIGHT_MAX + 1);
+  localparam logic signed [SHIFTED_W-1:0] LLR_MAX = SHIFTED_W'((1 << (LI_W - 1)) - 1);
+  localparam logic signed [SHIFTED_W-1:0] LLR_MIN = -LLR_MAX - 1;
 
   localparam int unsigned STORE_W = RECIP_Z_W + SCALE_SHIFT_W + 4 * PAM_MAX + 4 * Q_MAX;
 
@@ -37,38 +41,38 @@ module pmd_list_llr
   logic        [        Q_MAX-1:0][        3:0] read_bit_map;
 
   // Lane settings and candidate stage
-  re_tag_t                                      lane_tag        [LANES];
-  logic        [              3:0]              lane_layers     [LANES];
-  logic        [              2:0]              lane_bits       [LANES];
-  logic        [    RECIP_Z_W-1:0]              lane_scale      [LANES];
-  logic signed [SCALE_SHIFT_W-1:0]              lane_shift      [LANES];
-  logic        [      PAM_MAX-1:0][        3:0] lane_axis_label [LANES];
-  logic        [        Q_MAX-1:0][        3:0] lane_bit_map    [LANES];
+  re_tag_t                                      lane_tag         [LANES];
+  logic        [              3:0]              lane_layers      [LANES];
+  logic        [              2:0]              lane_bits        [LANES];
+  logic        [    RECIP_Z_W-1:0]              lane_scale       [LANES];
+  logic signed [SCALE_SHIFT_W-1:0]              lane_shift       [LANES];
+  logic        [      PAM_MAX-1:0][        3:0] lane_axis_label  [LANES];
+  logic        [        Q_MAX-1:0][        3:0] lane_bit_map     [LANES];
 
-  logic                                         slot_start      [LANES];
-  logic                                         slot_last       [LANES];
-  logic                                         slot_valid      [LANES];
-  logic        [        PED_W-1:0]              slot_ped        [LANES];
-  logic        [        DEPTH-1:0][LEVEL_W-1:0] slot_path       [LANES];
+  logic                                         slot_start       [LANES];
+  logic                                         slot_last        [LANES];
+  logic                                         slot_valid       [LANES];
+  logic        [        PED_W-1:0]              slot_ped         [LANES];
+  logic        [        DEPTH-1:0][LEVEL_W-1:0] slot_path        [LANES];
 
   // Running minima per lane
-  logic        [        PED_W-1:0]              best0           [LANES] [NT_MAX][Q_MAX];
-  logic        [        PED_W-1:0]              best1           [LANES] [NT_MAX][Q_MAX];
-  logic                                         seen0           [LANES] [NT_MAX][Q_MAX];
-  logic                                         seen1           [LANES] [NT_MAX][Q_MAX];
-  logic                                         bit_value       [LANES] [NT_MAX][Q_MAX];
-  logic        [        PED_W-1:0]              next0           [LANES] [NT_MAX][Q_MAX];
-  logic        [        PED_W-1:0]              next1           [LANES] [NT_MAX][Q_MAX];
-  logic                                         next_seen0      [LANES] [NT_MAX][Q_MAX];
-  logic                                         next_seen1      [LANES] [NT_MAX][Q_MAX];
+  logic        [        PED_W-1:0]              best0            [LANES] [NT_MAX][Q_MAX];
+  logic        [        PED_W-1:0]              best1            [LANES] [NT_MAX][Q_MAX];
+  logic                                         seen0            [LANES] [NT_MAX][Q_MAX];
+  logic                                         seen1            [LANES] [NT_MAX][Q_MAX];
+  logic                                         bit_value        [LANES] [NT_MAX][Q_MAX];
+  logic        [        PED_W-1:0]              next0            [LANES] [NT_MAX][Q_MAX];
+  logic        [        PED_W-1:0]              next1            [LANES] [NT_MAX][Q_MAX];
+  logic                                         next_seen0       [LANES] [NT_MAX][Q_MAX];
+  logic                                         next_seen1       [LANES] [NT_MAX][Q_MAX];
 
   // Final minima of one RE
   logic                                         final_valid;
-  logic        [        PED_W-1:0]              final0          [ LLRS];
-  logic        [        PED_W-1:0]              final1          [ LLRS];
-  logic                                         final_seen0     [ LLRS];
-  logic                                         final_seen1     [ LLRS];
-  logic                                         final_used      [ LLRS];
+  logic        [        PED_W-1:0]              final0           [ LLRS];
+  logic        [        PED_W-1:0]              final1           [ LLRS];
+  logic                                         final_seen0      [ LLRS];
+  logic                                         final_seen1      [ LLRS];
+  logic                                         final_used       [ LLRS];
   re_tag_t                                      final_tag;
   logic        [    RECIP_Z_W-1:0]              final_scale;
   logic signed [SCALE_SHIFT_W-1:0]              final_shift;
@@ -78,52 +82,53 @@ module pmd_list_llr
   logic                                         chunk_run;
   logic        [      CHUNK_W-1:0]              chunk;
   logic        [      CHUNK_W-1:0]              chunk_index;
-  logic        [        PED_W-1:0]              chunk0          [CHUNK];
-  logic        [        PED_W-1:0]              chunk1          [CHUNK];
-  logic                                         chunk_seen0     [CHUNK];
-  logic                                         chunk_seen1     [CHUNK];
-  logic                                         chunk_used      [CHUNK];
-  logic signed [       DIFF_W-1:0]              difference      [CHUNK];
+  logic        [        PED_W-1:0]              chunk0           [CHUNK];
+  logic        [        PED_W-1:0]              chunk1           [CHUNK];
+  logic                                         chunk_seen0      [CHUNK];
+  logic                                         chunk_seen1      [CHUNK];
+  logic                                         chunk_used       [CHUNK];
+  logic signed [       DIFF_W-1:0]              difference       [CHUNK];
+
+  // Selected chunk
+  logic                                         select_valid;
+  logic                                         select_last;
+  logic        [      CHUNK_W-1:0]              select_chunk;
+  re_tag_t                                      select_tag;
+  logic        [    RECIP_Z_W-1:0]              select_scale;
+  logic signed [SCALE_SHIFT_W-1:0]              select_shift;
+  logic signed [       DIFF_W-1:0]              select_difference[CHUNK];
+  logic                                         select_both      [CHUNK];
+  logic                                         select_zero      [CHUNK];
+  logic                                         select_used      [CHUNK];
+
+  // Scaled chunk and shift decode
+  logic                                         shift_left;
+  logic        [     AMOUNT_W-1:0]              shift_amount;
+  logic signed [    ROUNDED_W-1:0]              shift_half;
   logic                                         product_valid;
   logic                                         product_last;
   logic        [      CHUNK_W-1:0]              product_chunk;
   re_tag_t                                      product_tag;
-  logic signed [SCALE_SHIFT_W-1:0]              product_shift;
-  logic signed [    PRODUCT_W-1:0]              product         [CHUNK];
-  logic                                         product_both    [CHUNK];
-  logic                                         product_zero    [CHUNK];
-  logic                                         product_used    [CHUNK];
+  logic                                         product_left;
+  logic        [     AMOUNT_W-1:0]              product_amount;
+  logic signed [    ROUNDED_W-1:0]              product_half;
+  logic signed [    PRODUCT_W-1:0]              product          [CHUNK];
+  logic                                         product_both     [CHUNK];
+  logic                                         product_zero     [CHUNK];
+  logic                                         product_used     [CHUNK];
 
-  // Signed shift with rounding, saturated to the internal LLR word
-  function automatic logic signed [LI_W-1:0] scale_round(logic signed [PRODUCT_W-1:0] value,
-                                                         logic signed [SCALE_SHIFT_W-1:0] shift);
-    logic signed [    PRODUCT_W-1:0] quotient;
-    logic signed [       WIDE_W-1:0] wide;
-    logic        [SCALE_SHIFT_W-1:0] left;
-    if (shift >= 0) begin
-      if (shift == 0) begin
-        wide = WIDE_W'(value);
-      end else begin
-        quotient = value >>> (shift - 1);
-        wide = WIDE_W'((WIDE_W'(quotient) + 1) >>> 1);
-      end
-    end else begin
-      left = SCALE_SHIFT_W'(-shift);
-      if (value == '0) begin
-        wide = '0;
-      end else if (left >= SCALE_SHIFT_W'(LI_W)) begin
-        wide = value[PRODUCT_W-1] ? WIDE_W'(LLR_MIN) : WIDE_W'(LLR_MAX);
-      end else begin
-        wide = WIDE_W'(value) <<< left;
-      end
-    end
-    if (wide > WIDE_W'(LLR_MAX)) begin
-      return LLR_MAX;
-    end else if (wide < WIDE_W'(LLR_MIN)) begin
-      return LLR_MIN;
-    end
-    return LI_W'(wide);
-  endfunction
+  // Rounded chunk
+  logic                                         round_valid;
+  logic                                         round_last;
+  logic        [      CHUNK_W-1:0]              round_chunk;
+  re_tag_t                                      round_tag;
+  logic                                         round_left;
+  logic        [     AMOUNT_W-1:0]              round_amount;
+  logic signed [    ROUNDED_W-1:0]              rounded          [CHUNK];
+  logic                                         round_both       [CHUNK];
+  logic                                         round_zero       [CHUNK];
+  logic                                         round_used       [CHUNK];
+  logic signed [         LI_W-1:0]              saturated        [CHUNK];
 
   assign store_write = {param.scale[0], param.scale_shift[0], param.axis_label, param.bit_map};
 
@@ -260,7 +265,7 @@ module pmd_list_llr
     end
   end
 
-  // Multiply the PED differences by the scale
+  // Select the chunk and take the PED differences
   always_comb begin
     for (int n = 0; n < CHUNK; n++) begin
       chunk0[n]    = '0;
@@ -286,47 +291,127 @@ module pmd_list_llr
     end
   end
 
+  // Register the chunk with its RE's settings
+  // The final minima, tag, scale and shift are reloaded at the next RE's
+  // boundary, so the later stages read only what this stage carries.
   always_ff @(posedge clk) begin
     for (int n = 0; n < CHUNK; n++) begin
-      product[n] <= difference[n] * $signed({1'b0, final_scale});
-      product_both[n] <= chunk_seen0[n] && chunk_seen1[n];
-      product_zero[n] <= chunk_seen0[n];
-      product_used[n] <= chunk_used[n];
+      select_difference[n] <= difference[n];
+      select_both[n] <= chunk_seen0[n] && chunk_seen1[n];
+      select_zero[n] <= chunk_seen0[n];
+      select_used[n] <= chunk_used[n];
     end
-    product_chunk <= chunk_index;
-    product_last  <= chunk_index == CHUNK_W'(RE_INTERVAL - 1);
-    product_tag   <= final_tag;
-    product_shift <= final_shift;
+    select_chunk <= chunk_index;
+    select_last  <= chunk_index == CHUNK_W'(RE_INTERVAL - 1);
+    select_tag   <= final_tag;
+    select_scale <= final_scale;
+    select_shift <= final_shift;
     if (!rst_n) begin
-      product_valid <= 1'b0;
+      select_valid <= 1'b0;
     end else begin
-      product_valid <= final_valid || chunk_run;
+      select_valid <= final_valid || chunk_run;
     end
   end
 
-  // Round, saturate and place each LLR
+  // Decode the shift and its rounding bit
+  // Amounts are clamped where the result no longer changes. A right shift
+  // past the product width gives zero, and a left shift by LI_W saturates.
+  always_comb begin
+    shift_left = select_shift < 0;
+    if (shift_left) begin
+      shift_amount = (-32'(select_shift) > LEFT_MAX) ? AMOUNT_W'(LEFT_MAX) :
+          AMOUNT_W'(-32'(select_shift));
+      shift_half = '0;
+    end else begin
+      shift_amount = (32'(select_shift) > RIGHT_MAX) ? AMOUNT_W'(RIGHT_MAX) :
+          AMOUNT_W'(select_shift);
+      shift_half = (shift_amount == 0) ? '0 : ROUNDED_W'(1) <<< (shift_amount - 1'b1);
+    end
+  end
+
+  // Multiply the PED differences by the scale
+  always_ff @(posedge clk) begin
+    for (int n = 0; n < CHUNK; n++) begin
+      product[n] <= select_difference[n] * $signed({1'b0, select_scale});
+      product_both[n] <= select_both[n];
+      product_zero[n] <= select_zero[n];
+      product_used[n] <= select_used[n];
+    end
+    product_chunk  <= select_chunk;
+    product_last   <= select_last;
+    product_tag    <= select_tag;
+    product_left   <= shift_left;
+    product_amount <= shift_amount;
+    product_half   <= shift_half;
+    if (!rst_n) begin
+      product_valid <= 1'b0;
+    end else begin
+      product_valid <= select_valid;
+    end
+  end
+
+  // Add the rounding bit
+  always_ff @(posedge clk) begin
+    for (int n = 0; n < CHUNK; n++) begin
+      rounded[n] <= ROUNDED_W'(product[n]) + product_half;
+      round_both[n] <= product_both[n];
+      round_zero[n] <= product_zero[n];
+      round_used[n] <= product_used[n];
+    end
+    round_chunk  <= product_chunk;
+    round_last   <= product_last;
+    round_tag    <= product_tag;
+    round_left   <= product_left;
+    round_amount <= product_amount;
+    if (!rst_n) begin
+      round_valid <= 1'b0;
+    end else begin
+      round_valid <= product_valid;
+    end
+  end
+
+  // Shift and saturate to the internal LLR word
+  always_comb begin
+    logic signed [SHIFTED_W-1:0] shifted;
+    for (int n = 0; n < CHUNK; n++) begin
+      if (round_left) begin
+        shifted = SHIFTED_W'(rounded[n]) <<< round_amount;
+      end else begin
+        shifted = SHIFTED_W'(rounded[n]) >>> round_amount;
+      end
+      if (shifted > LLR_MAX) begin
+        saturated[n] = LI_W'(LLR_MAX);
+      end else if (shifted < LLR_MIN) begin
+        saturated[n] = LI_W'(LLR_MIN);
+      end else begin
+        saturated[n] = LI_W'(shifted);
+      end
+    end
+  end
+
+  // Place each LLR
   always_ff @(posedge clk) begin
     for (int f = 0; f < LLRS; f++) begin
-      if (product_valid && product_chunk == CHUNK_W'(f / CHUNK)) begin
-        if (!product_used[f%CHUNK]) begin
+      if (round_valid && round_chunk == CHUNK_W'(f / CHUNK)) begin
+        if (!round_used[f%CHUNK]) begin
           out.llr[f/Q_MAX][f%Q_MAX]     <= '0;
           out.missing[f/Q_MAX][f%Q_MAX] <= 1'b0;
-        end else if (product_both[f%CHUNK]) begin
-          out.llr[f/Q_MAX][f%Q_MAX]     <= scale_round(product[f%CHUNK], product_shift);
+        end else if (round_both[f%CHUNK]) begin
+          out.llr[f/Q_MAX][f%Q_MAX]     <= saturated[f%CHUNK];
           out.missing[f/Q_MAX][f%Q_MAX] <= 1'b0;
         end else begin
-          out.llr[f/Q_MAX][f%Q_MAX]     <= product_zero[f%CHUNK] ? LI_W'(1) : '1;
+          out.llr[f/Q_MAX][f%Q_MAX]     <= round_zero[f%CHUNK] ? LI_W'(1) : '1;
           out.missing[f/Q_MAX][f%Q_MAX] <= 1'b1;
         end
       end
     end
-    if (product_valid && product_last) begin
-      out.tag <= product_tag;
+    if (round_valid && round_last) begin
+      out.tag <= round_tag;
     end
     if (!rst_n) begin
       out.valid <= 1'b0;
     end else begin
-      out.valid <= product_valid && product_last;
+      out.valid <= round_valid && round_last;
     end
   end
 
