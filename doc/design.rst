@@ -286,7 +286,7 @@ Reciprocal          10 cycles       10 cycles       ``test_recip.py``
 MVE                 12 cycles       17 cycles       ``test_mve.py``
 K-best level        18 (K<=8),      18, 26          ``test_kbest.py``
                     26 (K>8)
-K-best RE to LLR    158 / 230       306 / 442       ``test_kbest.py``
+K-best RE to LLR    160 / 232       308 / 444       ``test_kbest.py``
 =================== =============== =============== ====================================
 
 Every group-rate stage from the QRD output to the R inversion's filter stage takes a group
@@ -346,6 +346,20 @@ multiply per stage. Survivors are chosen by insertion-merge engines, four per le
 the handset and two in the CPE, each taking 2K cycles per RE. Levels with K or fewer
 candidates, zero-energy layers and levels above the job's layers go through the same
 engines with the PED left out of the key, so their latency equals that of a sorting level.
+
+The list LLR unit keeps the smallest PED per bit value in each lane as the last level's
+list passes. It then scales the RE's LLRs one chunk per cycle, a quarter of them in the
+handset and an eighth in the CPE, through four stages:
+
+#. Chunk select and PED difference
+#. Multiply by the layer-0 scale, with the decode of the shift and its rounding bit
+#. Rounding add
+#. Shift, saturation to the internal LLR word and placement in the output register
+
+Each stage holds at most one multiply or one wide add, as in the last stages of the LMMSE
+LLR unit. The first stage takes the RE's tag, scale and shift along with the chunk,
+because the minima and settings of the next RE are loaded at the RE-interval boundary
+while the last chunks of the previous RE are still in the later stages.
 
 Clock gate
 ~~~~~~~~~~
@@ -522,7 +536,7 @@ where it differs.
      - 168 (about 350) received bits, tag and two context lookups
      - Flop of the RE issue
      - Kept
-   * - ``product_valid`` of ``pmd_list_llr``
+   * - ``round_valid`` of ``pmd_list_llr``
      - List LLR
      - 576 (1,152) output LLR bits, by chunk
      - Flop, with a two-bit chunk decode

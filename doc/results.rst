@@ -56,9 +56,9 @@ pins count the ports of the top that was synthesized.
        rtl/pmd_ingest_fault.sv rtl/pmd_normalize.sv rtl/pmd_ingest.sv
        rtl/pmd_re_issue.sv dv/tests/unit/pmd_ingest_tb.sv"``
    * - ``pmd_list_llr`` (handset), through its test top
-     - 59,823, 7,777 um^2, 853 pins
-     - +204.7 ps
-     - Map, RTL before the sigma precision change
+     - 57,937, 7,730 um^2, 853 pins
+     - +746.7 ps
+     - Map
      - ``make synth SYNTH_TOP=pmd_list_llr_tb SYNTH_FILES="rtl/pmd_pkg.sv
        rtl/pmd_grp_param_if.sv rtl/pmd_llr_if.sv rtl/pmd_kbest_list_if.sv
        rtl/pmd_ram_1r1w_tile.sv rtl/pmd_ram_1r1w.sv rtl/pmd_list_llr.sv
