@@ -513,7 +513,11 @@ start at ``rst_n``, which is one unbuffered net before placement. The CPE's timi
 needs about 13.5 GB for one corner, so its slow corner is timed by ``make synth`` with
 ``CORNERS=WC`` and its fast corner afterwards by ``make synth-timing``.
 
-Both netlists below are of the current RTL and flop map. The slack of all paths includes
+Both netlists below are of the current flop map and of the RTL before three later
+changes: the list LLR unit's scaling split over two more stages (its own synthesis is in
+Synthesis of units), the CPE DMA's hold of a channel read for RE buffer room, and the
+removal of an unused K-best output port. The full tops have not been synthesized again
+since, because each run takes over an hour and 10 to 14 GB beside the layouts. The slack of all paths includes
 those that start at ``rst_n``. The worst setup path of both tops at the slow corner ends
 at a latch at a RAM macro input, where the slack is taken at the latch's opening edge, the
 falling edge, before any borrowing (Layout), so it understates the margin of that path.

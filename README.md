@@ -242,7 +242,8 @@ The test suite passes with these items open. Each has its reason.
     to a read-enable latch (results document, Layout).
 15. Both synthesized tops pass `make gate-x`, and the handset netlist passes `make gate`
     with `test_top_hs[lmmse_then_kbest16]`, on the netlists of the full-top synthesis of
-    the current RTL. The CPE top has run at RTL only and its DMA at gate level through a
+    the RTL before the list LLR unit's added stages and the CPE DMA's channel-read hold
+    (results document, Full tops), so the gate-level runs do not include those changes. The CPE top has run at RTL only and its DMA at gate level through a
     wrapper, and no gate-level run has a routed netlist or delays (results document,
     Gate-level runs).
 16. The K-best clock gate opens for a K-best group at the R inversion's input, 75 to 78
