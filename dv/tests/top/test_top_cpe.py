@@ -44,6 +44,8 @@ ABORT_REACTION = 4
 RECORD_WAIT = 4000
 OVERFLOW_GROUPS = 6
 RANK_LATENCY_GROUPS = 16
+RANK_2RB_K = 8
+RANK_2RB_GROUPS = 32
 FAST_THEN_SLOW_GROUPS = 16
 SELECTOR_FULL_GROUPS = 48
 QRD_FULL_JOBS = 12
@@ -1171,6 +1173,77 @@ async def fault_capture_y_overflow(dut):
     await env.run(body(), 60000)
 
 
+async def rank_deficient_capture(env, k, group_rbs, group_count):
+    """Run a job whose last group has a singular channel and time RANK_DEFICIENT from the
+    R handshake of the channel's last beat. Returns the latency and the cycles between the
+    channel read and the group read burst before it."""
+    dut = env.dut
+    probe = IngestProbe(dut)
+    await env.write(pk.IRQ_ENABLE, pk.IRQ_FAULT)
+    job = descriptor(
+        env, layers=8, modulation=2, det_mode=FORCE_KBEST, k=k, group_rbs=group_rbs, group_count=group_count
+    )
+    groups = draw_groups(env.rng, job)
+    last = job.group_count - 1
+    groups[last:] = singular(env.rng, job, groups[last:])
+    groups = tiny_sigma(env.rng, job, groups)
+    env.place(job, groups, near_page_end=False)
+
+    # Watch the first and last beats of the singular channel
+    first = job.channel_addr + last * cpe.channel_bytes(job.layers)
+    final = first + cpe.channel_bytes(job.layers) - BEAT_BYTES
+    for line in (first, final):
+        env.monitor.watch_line(line)
+    await env.submit(job)
+    keys = env.model.fault_keys()
+    assert keys == {(pk.FAULT_RANK_DEFICIENT, job.job_id, last)}, f"stimulus gives faults {keys}"
+    dut._log.info(
+        "job %d: K=%d, %d groups of %d RBs, sigma %d, group %d singular",
+        job.job_id, k, job.group_count, group_rbs, job.sigma, last,
+    )  # fmt: skip
+
+    # Time the capture from the R handshake of the channel's last beat. Rank belongs to
+    # the whole matrix, so the input becomes faulty only with the beat that completes it.
+    waited = await env.wait_signal(dut.irq, 1, 20 * FAULT_BOUND)
+    assert waited is not None, f"no fault interrupt within {20 * FAULT_BOUND} cycles"
+    raised = cycle_now()
+    taken = {line: env.monitor.watched[line] for line in (first, final)}
+    assert None not in taken.values(), f"fault interrupt before the channel was read: {taken}"
+    capture = pk.parse_fault_capture(await env.read(pk.FAULT_CAPTURE))
+    expected = (pk.FAULT_RANK_DEFICIENT, job.job_id, last)
+    assert capture.valid and capture.key() == expected, f"FAULT_CAPTURE {capture}"
+    latency = raised - taken[final]
+    dut._log.info(
+        "RANK_DEFICIENT in group %d at K=%d: channel read at cycles %d to %d, interrupt at %d, "
+        "%d cycles after the last beat and %d after the first",
+        last, k, taken[first], taken[final], raised, latency, raised - taken[first],
+    )  # fmt: skip
+
+    # Split the figure at ingest's handshakes of the group's two packets
+    ends = {
+        stream: next(
+            packet["end"]
+            for packet in probe.packets[stream]
+            if packet["job_id"] == job.job_id and packet["group"] == last
+        )
+        for stream in ("ch", "re")
+    }  # fmt: skip
+    dut._log.info(
+        "ingest took the channel packet's last beat %d cycles and the RE packet's %d cycles after the "
+        "channel's last R beat, and the interrupt came %d cycles after the channel packet",
+        ends["ch"] - taken[final], ends["re"] - taken[final], raised - ends["ch"],
+    )  # fmt: skip
+
+    # Find how long the channel's read waited after the group read burst before it
+    reads = job_reads(env, job)
+    channel_read = next(cycle for cycle, address in reads if address == first)
+    before = max(cycle for cycle, _ in reads if cycle < channel_read)
+    dut._log.info("channel read %d cycles after the burst before it", channel_read - before)
+    await env.drain()
+    await env.check_registers()
+    return latency, channel_read - before
+
+
 @cocotb.test()
 async def fault_capture_rank_deficient(dut):
     # K=16 and 4-RB groups again, with enough groups that the RE buffer fills before the
@@ -1178,54 +1251,26 @@ async def fault_capture_rank_deficient(dut):
     env = await start(dut)
 
     async def body():
-        await env.write(pk.IRQ_ENABLE, pk.IRQ_FAULT)
-        job = descriptor(
-            env, layers=8, modulation=2, det_mode=FORCE_KBEST, k=16, group_rbs=4, group_count=RANK_LATENCY_GROUPS
-        )
-        groups = draw_groups(env.rng, job)
-        last = job.group_count - 1
-        groups[last:] = singular(env.rng, job, groups[last:])
-        groups = tiny_sigma(env.rng, job, groups)
-        env.place(job, groups, near_page_end=False)
+        latency, gap = await rank_deficient_capture(env, 16, 4, RANK_LATENCY_GROUPS)
 
-        # Watch the first and last beats of the singular channel
-        first = job.channel_addr + last * cpe.channel_bytes(job.layers)
-        final = first + cpe.channel_bytes(job.layers) - BEAT_BYTES
-        for line in (first, final):
-            env.monitor.watch_line(line)
-        await env.submit(job)
-        keys = env.model.fault_keys()
-        assert keys == {(pk.FAULT_RANK_DEFICIENT, job.job_id, last)}, f"stimulus gives faults {keys}"
-        dut._log.info("job %d: %d groups, sigma %d, group %d singular", job.job_id, job.group_count, job.sigma, last)
+        # Check that the read waited for RE buffer room, which it does only while the RE
+        # buffer is close to full
+        assert gap > 2 * RE_INTERVAL, f"channel read {gap} cycles after the burst before it, the RE buffer was not full"
+        assert latency <= FAULT_BOUND, f"captured {latency} cycles after the channel's last beat"
 
-        # Time the capture from the R handshake of the channel's last beat. Rank belongs to
-        # the whole matrix, so the input becomes faulty only with the beat that completes it.
-        waited = await env.wait_signal(dut.irq, 1, 20 * FAULT_BOUND)
-        assert waited is not None, f"no fault interrupt within {20 * FAULT_BOUND} cycles"
-        raised = cycle_now()
-        taken = {line: env.monitor.watched[line] for line in (first, final)}
-        assert None not in taken.values(), f"fault interrupt before the channel was read: {taken}"
-        capture = pk.parse_fault_capture(await env.read(pk.FAULT_CAPTURE))
-        expected = (pk.FAULT_RANK_DEFICIENT, job.job_id, last)
-        assert capture.valid and capture.key() == expected, f"FAULT_CAPTURE {capture}"
-        latency = raised - taken[final]
-        dut._log.info(
-            "RANK_DEFICIENT in group %d at K=16: channel read at cycles %d to %d, interrupt at %d, "
-            "%d cycles after the last beat and %d after the first",
-            last, taken[first], taken[final], raised, latency, raised - taken[first],
-        )  # fmt: skip
+    await env.run(body(), 60000)
 
-        # Check that the channel's read waited for RE buffer room after the bursts before it,
-        # which it does only while the RE buffer is close to full
-        reads = job_reads(env, job)
-        channel_read = next(cycle for cycle, address in reads if address == first)
-        before = max(cycle for cycle, _ in reads if cycle < channel_read)
-        dut._log.info("channel read %d cycles after the burst before it", channel_read - before)
-        assert channel_read - before > 2 * RE_INTERVAL, (
-            f"channel read {channel_read - before} cycles after the burst before it, the RE buffer was not full"
-        )
-        await env.drain()
-        await env.check_registers()
+
+@cocotb.test()
+async def fault_capture_rank_deficient_2rb(dut):
+    # 2-RB groups at the CPE minimum, where ingest takes a group faster than the QRD's
+    # initiation interval, so that the singular channel queues behind earlier groups. K=8
+    # drains the RE buffer twice as fast as K=16, so the channel read hold, which brings a
+    # channel to the QRD soon after its read, starts at a later group.
+    env = await start(dut)
+
+    async def body():
+        latency, _ = await rank_deficient_capture(env, RANK_2RB_K, 2, RANK_2RB_GROUPS)
         assert latency <= FAULT_BOUND, f"captured {latency} cycles after the channel's last beat"
 
     await env.run(body(), 60000)
@@ -2045,6 +2090,8 @@ CASES = {
     "fault_capture_latency": None,
     "fault_capture_y_overflow": None,
     "fault_capture_rank_deficient": None,
+    "fault_capture_rank_deficient_2rb": "RANK_DEFICIENT captured 2,055 cycles after the singular channel's last "
+    "beat with 2-RB groups at K=8, above the 2,000-cycle bound",
     "write_bursts_full": None,
     "fault_merge_both_sides": None,
     "abort_flush_channel_packet": None,
