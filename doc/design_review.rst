@@ -96,7 +96,9 @@ Architecture review
      - ``test_top_hs[fault_capture_latency]``, ``test_top_cpe[fault_capture_latency]``
        (BUS_ERROR and RING_FETCH), ``test_top_cpe[fault_capture_y_overflow]``, and
        ``test_top_cpe[fault_capture_rank_deficient]`` (1,753 cycles, with the channel read
-       held for RE buffer room); ``test_dma_read`` channel_paced
+       held for RE buffer room); ``test_dma_read`` channel_paced. With 2-RB groups at K=8,
+       ``test_top_cpe[fault_capture_rank_deficient_2rb]`` measures 2,055 cycles, a known
+       issue
    * - DR11
      - Two CORDIC micro-rotations per stage miss the clock, and a chained column step at
        one per stage exceeds the group period.
