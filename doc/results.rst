@@ -360,9 +360,16 @@ The table below gives how far each unit has been laid out.
    * - ``pmd_lmmse_llr``
      - Whole
      - ``dv/tests/unit/pmd_lmmse_llr_tb.sv``
-   * - ``pmd_list_llr``, ``pmd_pack``
+   * - ``pmd_list_llr``
+     - Synthesized whole (Synthesis of units). One layout, of the RTL before the scaling
+       was split over two more stages, missed setup: after global routing the slow corner
+       had -19.96 ps worst and -130.7 ps total negative slack, on the path from the chunk
+       counter through the chunk select, the PED difference and the scale multiply. It was
+       stopped in detailed routing. The split RTL has not been laid out yet
+     - ``dv/tests/unit/pmd_list_llr_tb.sv``
+   * - ``pmd_pack``
      - Synthesized whole (Synthesis of units), not laid out
-     - Their test tops
+     - ``dv/tests/unit/pmd_pack_tb.sv``
    * - ``pmd_select`` (CPE)
      - Whole, through a pin-limited wrapper that shifts the inputs in and folds the outputs
      - ``syn/pmd_select_cpe_syn.sv``
