@@ -664,6 +664,11 @@ not reached. In the context case ingest had taken the header and the first paylo
 of both packets it stopped on (default seed). The README (Known issues) gives a reading
 of these stalls, by which none can leave a header waiting at the CPE top.
 
+In every CPE case the bound ``pmd_re_room_checker`` fails the run if ingest holds an RE
+payload beat back on a full RE buffer (``a_re_payload_room``), which the DMA's hold of
+channel reads must prevent. Only the top-level builds bind it, because the ingest unit
+bench sends packets without that hold, and it judges nothing in the handset.
+
 The specification bounds fault capture from the block accepting the input beat. In the
 CPE the block accepts a beat at its R handshake, because ``m_axi_rready`` is always high,
 so ``fault_capture_y_overflow`` measures from there, which is no later than the DMA

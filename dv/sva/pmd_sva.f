@@ -25,6 +25,7 @@ dv/sva/pmd_mve_checker.sv
 dv/sva/pmd_pack_checker.sv
 dv/sva/pmd_qrd_checker.sv
 dv/sva/pmd_qrd_step_checker.sv
+dv/sva/pmd_re_room_checker.sv
 dv/sva/pmd_ram_checker.sv
 dv/sva/pmd_re_issue_checker.sv
 dv/sva/pmd_recip_checker.sv
@@ -59,6 +60,7 @@ dv/sva/pmd_pack_bind.sv
 dv/sva/pmd_pack_context_bind.sv
 dv/sva/pmd_qrd_bind.sv
 dv/sva/pmd_qrd_step_bind.sv
+dv/sva/pmd_re_room_bind.sv
 dv/sva/pmd_ram_1r1w_bind.sv
 dv/sva/pmd_re_issue_bind.sv
 dv/sva/pmd_recip_bind.sv
