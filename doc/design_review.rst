@@ -500,3 +500,52 @@ step by step, and from timing one clock-tree snapshot under each port model.
      - ``make pnr`` of the QRD row store (+32.0 ps hold at the fast corner, no hold
        buffer), ``test_ram``, the unit tests of every RAM user, both top-level suites and
        ``make elab``
+
+Channel read hold
+-----------------
+
+The CPE DMA holds a group's channel read until ingest's RE buffer can take the group's RE
+packet and every RE beat before it (DMA read order in the interface specification). This
+change was reviewed from its diff and the RTL of ``pmd_dma_read``, ``pmd_dma_stream``,
+``pmd_ingest``, ``pmd_ingest_skid`` and ``pmd_re_issue``, and the cases below were worked
+through by hand. The review found no failing case, so the row gives what was worked and
+what now covers the rule.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - HR1
+     - None found. A channel waits for 27 free REs with 2-RB groups and 51 with 4-RB
+       groups, plus one RE for every two beats that the RE stream has requested and not yet
+       read out of its buffer (up to 32 REs). The worked cases were the room exactly at
+       that threshold, an abort while a channel waits, a reset in mid-traffic, a job of one
+       group, a job's last group followed by the next job's first channel, MALFORMED and
+       BUS_ERROR groups, and an RE packet of a 4-RB group held in part by the RE stream. A MALFORMED group drops its
+       REs and a BUS_ERROR group writes them and rolls them back at close, so neither
+       takes room it was not given. An abort or a reset leaves nothing of the waiting group
+       read, and the room resets to zero, which only holds the reads for a cycle. No
+       deadlock is possible, because a waiting channel needs at most 83 free REs, and every
+       RE in the buffer or on its way belongs to an earlier group, whose channel has been
+       read and which leaves the buffer without the waiting one. The hold removes only the
+       wait for RE buffer room. A channel that is read ahead still queues behind earlier
+       groups on its way to the QRD, which ``[fault_capture_rank_deficient_2rb]`` measures
+       (DR10).
+     - none
+     - None needed. Beats held by neither count are at most 7 stream beats, which are the
+       3 lanes of a part-written RE, 2 in ingest's input buffer and 2 in the stream's output
+       register. The room, a cycle old, is one RE short only just after an RE is completed,
+       and then no RE is part written and the input buffer holds one beat at most. A spare
+       of 2 REs covers both cases, so the 3 of the RTL leave one RE of margin.
+     - ``a_re_payload_room`` in ``pmd_re_room_checker``, bound to ingest in both top-level
+       builds and judged in the CPE only, run by ``test_top_cpe``; ``test_dma_read``
+       channel_paced. In a scratch copy whose compare leaves out the RE stream's beats the
+       assertion fails in ``[abort_held_re_buffer_full]`` and
+       ``[abort_held_unissued_reads]``. With a spare of 0 it does not fail in these two cases
+       or in ``[fault_capture_rank_deficient]``, so no top-level case reaches the threshold
+       with stream beats in flight and no RE read out (README, Known issues).

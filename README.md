@@ -267,3 +267,8 @@ The test suite passes with these items open. Each has its reason.
     own latency of 1,540 cycles (microarchitecture document, CPE DMA read side). The rest
     fits a channel that queues behind earlier groups, because the DMA reads a 2-RB group
     in about 97 cycles and the QRD takes one every 144.
+20. No CPE top-level case uses up the 3 spare REs of the channel read hold, so
+    `a_re_payload_room` of `pmd_re_room_checker` is not exercised at the threshold with RE
+    beats in flight and no RE read out. A scratch copy whose compare leaves out the RE
+    stream's beats fails it in two `abort_held` cases, but a copy with no spare passes
+    (design review finding HR1). `test_dma_read` channel_paced checks the threshold itself.
