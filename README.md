@@ -126,7 +126,7 @@ handset and 192 in the CPE), and a row without one says so.
 | Capture of a received-sample overflow in the last RE, K=16, 4-RB groups, handset / CPE | 2,000 cycles | 14 / 121 | `make test` (`test_top_hs[fault_capture_y_overflow]`, `test_top_cpe[fault_capture_y_overflow]`) |
 | Capture of read BUS_ERROR, write BUS_ERROR and RING_FETCH after the error response | 2,000 cycles | 4 / 3 / 9 | `make test` (`test_top_cpe[fault_capture_latency]`) |
 | Capture of RANK_DEFICIENT after the last beat of a singular channel, CPE, K=16, 4-RB groups, channel read held for RE buffer room | 2,000 cycles | 1,753 | `make test` (`test_top_cpe[fault_capture_rank_deficient]`) |
-| Capture of RANK_DEFICIENT after the last beat of a singular channel, CPE, K=8, 32 groups of 2 RBs | 2,000 cycles | 2,055 (known issue 19) | `make test` (`test_top_cpe[fault_capture_rank_deficient_2rb]`) |
+| Capture of RANK_DEFICIENT after the last beat of a singular channel, CPE, K=8, 32 groups of 2 RBs | 2,000 cycles | 2,055 (Known issues) | `make test` (`test_top_cpe[fault_capture_rank_deficient_2rb]`) |
 | QRD initiation interval, handset / CPE | 48 / 192 cycles | 40 / 144 | `make test` (`test_qrd`) |
 | DMA read side, cycles per 8-layer 2-RB group at read latency 64 / 128 | 192 | 97 / 124 | `make test` (`test_dma_read[sustained_rate]`) |
 | Job queue neither loses nor duplicates a completion, with reset in any cycle | proof | proved (k-induction) | `make formal` |
