@@ -64,16 +64,6 @@ pins count the ports of the top that was synthesized.
        rtl/pmd_grp_param_if.sv rtl/pmd_llr_if.sv rtl/pmd_kbest_list_if.sv
        rtl/pmd_ram_1r1w_tile.sv rtl/pmd_ram_1r1w.sv rtl/pmd_list_llr.sv
        dv/tests/unit/pmd_list_llr_tb.sv"``
-   * - ``pmd_pack`` (handset, ``DMA 0``), through its test top
-     - 59,441 and 10 fakeregfile 32x46, 8,498 um^2, 1,474 pins
-     - +817.3 ps
-     - Map, RTL before the sigma precision change
-     - ``make synth SYNTH_TOP=pmd_pack_tb SYNTH_PARAMS="DMA 0"
-       SYNTH_FILES="rtl/pmd_pkg.sv rtl/pmd_llr_if.sv rtl/pmd_grp_info_if.sv
-       rtl/pmd_grp_param_if.sv rtl/pmd_axis_if.sv rtl/pmd_status_if.sv
-       rtl/pmd_release_if.sv rtl/pmd_abort_if.sv rtl/pmd_ram_1r1w_tile.sv
-       rtl/pmd_ram_1r1w.sv rtl/pmd_pack_convert.sv rtl/pmd_pack_drain.sv
-       rtl/pmd_pack.sv dv/tests/unit/pmd_pack_tb.sv"``
 
 ``pmd_dma`` has interface ports, so it is synthesized through a flat-port wrapper in
 ``syn/``, with the DMA files of ``rtl/pmd_cpe.f`` and the package and interfaces that they
@@ -297,6 +287,20 @@ microarchitecture document), except in the QRD tree level row.
        SYNTH_FILES="rtl/pmd_pkg.sv rtl/pmd_vec_if.sv rtl/pmd_grp_param_if.sv
        rtl/pmd_llr_if.sv rtl/pmd_ram_1r1w_tile.sv rtl/pmd_ram_1r1w.sv
        rtl/pmd_lmmse_llr.sv dv/tests/unit/pmd_lmmse_llr_tb.sv"``
+   * - ``pmd_pack`` (handset, ``DMA 0``), through its test top, 1,474 pins, 10 fakeregfile
+       32x46 with macro inputs from latches
+     - 59,640 (62,026 placed) and 10 macros
+     - 0, no unrouted net
+     - +378.1 / +844.4 ps
+     - +49.2 / +20.4 ps
+     - Map
+     - 87 min, 20.5 GB, three flow threads
+     - ``make pnr FLOW_CORES=3 SYNTH_TOP=pmd_pack_tb SYNTH_PARAMS="DMA 0"
+       CORE_UTILIZATION=30 SYNTH_FILES="rtl/pmd_pkg.sv rtl/pmd_llr_if.sv
+       rtl/pmd_grp_info_if.sv rtl/pmd_grp_param_if.sv rtl/pmd_axis_if.sv
+       rtl/pmd_status_if.sv rtl/pmd_release_if.sv rtl/pmd_abort_if.sv
+       rtl/pmd_ram_1r1w_tile.sv rtl/pmd_ram_1r1w.sv rtl/pmd_pack_convert.sv
+       rtl/pmd_pack_drain.sv rtl/pmd_pack.sv dv/tests/unit/pmd_pack_tb.sv"``
 
 Every RAM in the rows marked "macro inputs from latches" is fed through the latches of
 ``pmd_ram_1r1w`` (Timing in the microarchitecture document). The setup slack at a latch
@@ -368,7 +372,7 @@ The table below gives how far each unit has been laid out.
        stopped in detailed routing. The split RTL has not been laid out yet
      - ``dv/tests/unit/pmd_list_llr_tb.sv``
    * - ``pmd_pack``
-     - Synthesized whole (Synthesis of units), not laid out
+     - Whole
      - ``dv/tests/unit/pmd_pack_tb.sv``
    * - ``pmd_select`` (CPE)
      - Whole, through a pin-limited wrapper that shifts the inputs in and folds the outputs
@@ -494,7 +498,7 @@ What the layouts leave out
   that logic are not laid out. These are the level logic in front of the expander and,
   except behind the clock gate, the K-best row store's write data, which in the design
   includes a 16 x 16 pivot square with no register after it.
-- The RE issue, ``pmd_mve``, ``pmd_dma`` and ``pmd_lmmse_llr`` are the units with macros
+- The RE issue, ``pmd_mve``, ``pmd_dma``, ``pmd_lmmse_llr`` and ``pmd_pack`` are the units with macros
   and logic together that have been routed whole. Of the row stores on the gated K-best
   clock, only the row store of layer 0 has been routed behind the clock gate, and the gate
   there drives far fewer sinks than in the whole K-best unit (README, Known issues).
