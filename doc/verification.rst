@@ -1022,7 +1022,7 @@ load average of 13 to 17, 11 to 60 minutes apart. Times are wall time with the p
 time of the task's processes in parentheses, in seconds. The last column is one run of
 ``make formal`` with three jobs. The serial ``make formal`` with two jobs per proof file
 took 2,294 s on this machine in an earlier run and 24 minutes in a CI run. In the last CI
-run, beside the simulations, ``make formal`` took 255 s (Continuous integration).
+run, beside the simulations, ``make formal`` took 175 s (Continuous integration).
 
 ========================= ====== =========== =========== ================
 Task                      Result Before      After       ``make formal``
@@ -1198,9 +1198,9 @@ and prints the log of each background step once it has waited for it, lint and e
 after the coverage step and the proofs at the end. Every step prints the seconds since the
 start of the run.
 
-The last run passed in 779 s (13 minutes) against the 30 minutes aimed at, on a clean
-clone with an empty HOME and an empty compiler cache, on the 8-core machine while one
-layout ran beside it. It left 3.3 GB in ``build``. The runner deletes the precompiled
+The last run passed in 748 s (12.5 minutes) against the 30 minutes aimed at, on a clean
+clone with an empty HOME and an empty compiler cache, on the 8-core machine. It left
+3.3 GB in ``build``. The runner deletes the precompiled
 headers of each model once it is linked, because they took 5 GB of a run. An earlier CI
 run failed most of its mutant builds and proofs with no failing test, as a full disk would
 make them fail, so ``.ci/run`` now stops at once when less than 6 GB is free.
@@ -1208,13 +1208,14 @@ make them fail, so ``.ci/run`` now stops at once when less than 6 GB is free.
 ==================================== ======== ==========================================
 Step                                 Time     Result
 ==================================== ======== ==========================================
-Packages, disk and tool check        2 s
-``make lint``, in the background     47 s     PASS
-``make elab``, in the background     100 s    PASS
-``make coverage`` (6 test jobs)      510 s    418 passed, 92.0 % lines, 92.2 % branches,
-                                              153 of 153 required cover points
-``make mutants``                     261 s    32 killed, 5 proved, 1 waived
-``make formal``, in the background   255 s    21 tasks PASS, done during the coverage step
+Packages, disk and tool check        1 s
+``make lint``, in the background     30 s     PASS
+``make elab``, in the background     67 s     PASS
+``make coverage`` (6 test jobs)      437 s    423 passed and 1 expected failure (README,
+                                              Known issues), 92.1 % lines, 92.4 %
+                                              branches, 155 of 155 required cover points
+``make mutants``                     303 s    32 killed, 5 proved, 1 waived
+``make formal``, in the background   175 s    21 tasks PASS, done during the coverage step
 ==================================== ======== ==========================================
 
 An earlier run, before the builds were shared, took 44 minutes 27 seconds, 1,652 s of it in ``make
@@ -1266,10 +1267,10 @@ runs it in place of a plain ``make test``.
 ================================================ ============ ============================
 Measure                                          Result       Run
 ================================================ ============ ============================
-Lines of ``rtl/``                                92.0 %       ``make coverage``
-Branches of ``rtl/``                             92.2 %       ``make coverage``
-Cover points by checker and build                190          ``make coverage``
-Required cover points hit, by checker and build  153 of 153   ``make coverage``
+Lines of ``rtl/``                                92.1 %       ``make coverage``
+Branches of ``rtl/``                             92.4 %       ``make coverage``
+Cover points by checker and build                194          ``make coverage``
+Required cover points hit, by checker and build  155 of 155   ``make coverage``
 ================================================ ============ ============================
 
 Lines and branches are also counted per instance. Functions that run only at elaboration,
@@ -1320,8 +1321,9 @@ You can run it alone on a merged file with
 ``python3 dv/cover_points.py build/coverage/coverage.dat``.
 
 The table above is from the CI run (see Continuous integration), in which ``make
-coverage`` passed 418 tests on the default seeds. ``fault_capture_rank_deficient`` and
-``fault_capture_rank_deficient_2rb`` of the CPE top were added after that run and are not in these figures. The five cases below were
+coverage`` passed 423 tests on the default seeds, with
+``test_top_cpe[fault_capture_rank_deficient_2rb]`` as the one expected failure. The five
+cases below were
 added to reach points that the suite had missed. Before them, 119 of the then 124 required
 points were hit.
 
@@ -1338,7 +1340,9 @@ Point                                    Build              Case                
 ``qrd_slots_full`` was added after that run to reach ``pmd_qrd_checker.c_full`` in
 ``pmd_top_cpe_tb``, which made the point required there and raised the required points to
 153. It has been run alone with ``PMD_COVERAGE=1`` (36 s of simulation after a 6-minute
-build, the point hit in 956 cycles), and the CI run above hit all 153.
+build, the point hit in 956 cycles). The write FIFO checker's two points later raised the
+required points to 157, and two CPE top points were then listed as open (README, Known
+issues), which leaves the 155 that the CI run above hit.
 
 The run times are those of the coverage builds on the shared machine. every_slot_held also
 passed with the CPE parameters (32 s), in a build without coverage. ``y_overflow_groups``

@@ -137,8 +137,8 @@ handset and 192 in the CPE), and a row without one says so.
 | Group contexts: ingest allocates only a free one, in order, and the packer frees only one it holds, with reset in any cycle | proof | proved (k-induction, assume-guarantee at the packer's ports) | `make formal` |
 | Packer drain reads every RE of a group once and in order (only those issued if the group is aborted), and sends all its data beats before its status beat | proof | proved (k-induction, packer table and RE issue modeled) | `make formal` |
 | Cycles from the job queue's last status input of the oldest job to its record push | 5 from the beat leaving the block | 1, proved (k-induction) | `make formal` |
-| Line and branch coverage of `rtl/` | 90 % | 92.0 % lines, 92.2 % branches | `make coverage` |
-| Checker cover points required in their builds by `dv/cover_points.csv` | every one hit | 153 of 153 | `make coverage` |
+| Line and branch coverage of `rtl/` | 90 % | 92.1 % lines, 92.4 % branches | `make coverage` |
+| Checker cover points required in their builds by `dv/cover_points.csv` | every one hit | 155 of 155 | `make coverage` |
 | Mutants killed or proved equivalent, 38 rows (32 core, 6 DMA) | at most 2 waived | 32 killed, 5 proved, 1 waived | `make mutants` |
 
 Synthesis, layout and gate-level runs, with the area and bits of every unit, are in the
