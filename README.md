@@ -124,7 +124,7 @@ handset and 192 in the CPE), and a row without one says so.
 | The same for the 8x8 model | 0.3 dB | -0.04 to +0.14 dB | `make accuracy ACCURACY_ARGS="--build cpe --no-ml"` |
 | Fault capture after the faulty input, handset, worst case measured | 2,000 cycles | 571 | `make test` (`test_top_hs[fault_capture_latency]`) |
 | Capture of a received-sample overflow in the last RE, K=16, 4-RB groups, handset / CPE | 2,000 cycles | 14 / 121 | `make test` (`test_top_hs[fault_capture_y_overflow]`, `test_top_cpe[fault_capture_y_overflow]`) |
-| Capture of read BUS_ERROR, write BUS_ERROR and RING_FETCH after the error response | 2,000 cycles | 4 / 3 / 9 | `make test` (`test_top_cpe[fault_capture_latency]`) |
+| Capture of read BUS_ERROR, write BUS_ERROR and RING_FETCH after the error response | 2,000 cycles | 4 / 3 / 8 | `make test` (`test_top_cpe[fault_capture_latency]`) |
 | Capture of RANK_DEFICIENT after the last beat of a singular channel, CPE, K=16, 4-RB groups, channel read held for RE buffer room | 2,000 cycles | 1,753 | `make test` (`test_top_cpe[fault_capture_rank_deficient]`) |
 | Capture of RANK_DEFICIENT after the last beat of a singular channel, CPE, K=8, 32 groups of 2 RBs | 2,000 cycles | 2,055 (Known issues) | `make test` (`test_top_cpe[fault_capture_rank_deficient_2rb]`) |
 | QRD initiation interval, handset / CPE | 48 / 192 cycles | 40 / 144 | `make test` (`test_qrd`) |
