@@ -132,10 +132,10 @@ are low, ``irq`` is low, and the CPE master raises no ``arvalid``, ``awvalid`` o
 blocks must share the reset. In the CPE this includes the interconnect and the memory:
 bursts in flight when ``rst_n`` falls are abandoned, and no response to a request made
 before the reset may arrive after it. Reset empties the descriptor slots and the
-completion FIFO, and every register reads zero after it except ID and BUILD, which are
-constants, and the threshold and bit-label tables, which are not reset. Firmware must load
-the tables before it submits a job. The first cycle after ``rst_n`` rises accepts an APB
-access and a stream beat.
+completion FIFO, and every register reads zero after it except ID, BUILD and VERSION,
+which are constants, and the threshold and bit-label tables, which are not reset. Firmware
+must load the tables before it submits a job. The first cycle after ``rst_n`` rises
+accepts an APB access and a stream beat.
 
 Streams (handset)
 -----------------
@@ -572,6 +572,7 @@ Offset    Name              Access Fields
 0x014     IRQ_STATUS        RO     0 COMPLETION (FIFO not empty), 1 FAULT, 2 RING_HALT,
                                    3 SUBMIT_OVERFLOW
 0x018     IRQ_CLEAR         WO     write 1 clears the sticky causes 1 to 3
+0x01C     VERSION           RO     7:0 minor release (0), 15:8 major release (1)
 0x020     JOB_WORD0-15      RW     Descriptor staging image, sixteen words at 0x020 to 0x05C
 0x060     JOB_SUBMIT        WO     write with bit 0 set submits the staged descriptor
 0x064     ABORT             WO     7:0 job ID to abort

@@ -440,9 +440,9 @@ LLR against the clip, and checks completion records, fault capture and counters.
 ======================================== ==========================================================
 Case                                     Purpose
 ======================================== ==========================================================
-``register_map``                         ID, BUILD, byte strobes, unmapped and CPE-only addresses,
-                                         command strobes, abort of an unknown job, the completion
-                                         interrupt, and counter and statistics clears
+``register_map``                         ID, BUILD, VERSION, byte strobes, unmapped and CPE-only
+                                         addresses, command strobes, abort of an unknown job, the
+                                         completion interrupt, and counter and statistics clears
 ``random_qpsk``, ``random_16qam``,       Random jobs, layers, group sizes, detectors, labels,
 ``random_64qam``                         thresholds, gain and clip on Kronecker channels, with
                                          random valid and ready
@@ -531,8 +531,8 @@ early, so its status block needs only the responses of the LLR lines issued by t
 ===================================== ===============================================================
 Case                                  Purpose
 ===================================== ===============================================================
-``register_map``                      ID, BUILD, ring register fields and reset values, unmapped
-                                      addresses, completion interrupt
+``register_map``                      ID, BUILD, VERSION, ring register fields and reset values,
+                                      unmapped addresses, completion interrupt
 ``random_qpsk``, ``random_16qam``,    Random jobs of 1 to 8 layers, K of 1, 8, 9 and 16, both
 ``random_64qam``                      detectors, 2 to 4 RBs, labels, thresholds, gain and clip on
                                       Kronecker channels, over APB (QPSK) or the ring, with read

@@ -25,6 +25,11 @@ package pmd_pkg;
   localparam int unsigned AXIS_BITS_MAX = 3;
   localparam int unsigned PAM_MAX = 8;
 
+  // Release number, read from VERSION
+  localparam int unsigned RELEASE_W = 8;
+  localparam logic [RELEASE_W-1:0] RELEASE_MAJOR = 8'd1;
+  localparam logic [RELEASE_W-1:0] RELEASE_MINOR = 8'd0;
+
   // Group contexts, reorder buffer and RE buffer
   localparam int unsigned CTX = 32;
   localparam int unsigned CTX_W = $clog2(CTX);

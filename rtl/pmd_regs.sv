@@ -42,6 +42,7 @@ module pmd_regs
   localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_ENABLE = 12'h010;
   localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_STATUS = 12'h014;
   localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_CLEAR = 12'h018;
+  localparam logic [APB_ADDR_W-1:0] ADDR_VERSION = 12'h01C;
   localparam logic [APB_ADDR_W-1:0] ADDR_JOB_WORD = 12'h020;
   localparam logic [APB_ADDR_W-1:0] ADDR_JOB_SUBMIT = 12'h060;
   localparam logic [APB_ADDR_W-1:0] ADDR_ABORT = 12'h064;
@@ -68,6 +69,7 @@ module pmd_regs
   localparam word_t BUILD_VALUE = {
     15'd0, CPE, 4'($clog2(CTX)), 1'b0, 3'(SLOTS), 4'(NT_MAX), 4'(NR)
   };
+  localparam word_t VERSION_VALUE = word_t'({RELEASE_MAJOR, RELEASE_MINOR});
 
   // Interrupt causes
   localparam int unsigned IRQ_COMPLETION = 0;
@@ -241,6 +243,7 @@ module pmd_regs
       case (address)
         ADDR_ID: read_data = ID_VALUE;
         ADDR_BUILD: read_data = BUILD_VALUE;
+        ADDR_VERSION: read_data = VERSION_VALUE;
         ADDR_CTRL: read_data = word_t'({ring_enable, kbest_clk_force});
         ADDR_IRQ_ENABLE: read_data = word_t'(irq_enable);
         ADDR_IRQ_STATUS: read_data = word_t'(irq_status);

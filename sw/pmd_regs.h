@@ -11,6 +11,7 @@
 #define PMD_IRQ_ENABLE            0x010u
 #define PMD_IRQ_STATUS            0x014u
 #define PMD_IRQ_CLEAR             0x018u
+#define PMD_VERSION               0x01Cu
 #define PMD_JOB_WORD(n)           (0x020u + 4u * (n))
 #define PMD_JOB_SUBMIT            0x060u
 #define PMD_ABORT                 0x064u
@@ -36,7 +37,7 @@
 #define PMD_RING_TAIL             0x410u
 #define PMD_RING_CTRL             0x414u
 
-/* ID and BUILD */
+/* ID, BUILD and VERSION */
 #define PMD_ID_VALUE              0x504D4401u
 #define PMD_BUILD_NR_SHIFT        0u
 #define PMD_BUILD_NR_MASK         0x0000000Fu
@@ -47,6 +48,10 @@
 #define PMD_BUILD_LOG2_CONTEXTS_SHIFT 12u
 #define PMD_BUILD_LOG2_CONTEXTS_MASK 0x0000F000u
 #define PMD_BUILD_CPE             0x00010000u
+#define PMD_VERSION_MINOR_SHIFT   0u
+#define PMD_VERSION_MINOR_MASK    0x000000FFu
+#define PMD_VERSION_MAJOR_SHIFT   8u
+#define PMD_VERSION_MAJOR_MASK    0x0000FF00u
 
 /* CTRL */
 #define PMD_CTRL_KBEST_CLK_FORCE  0x00000001u

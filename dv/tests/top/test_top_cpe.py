@@ -57,6 +57,8 @@ FORCE_KBEST = fixed.DET_KBEST
 AUTO = fixed.DET_AUTO
 ABORT_SUMMARY = "job %d aborted: %d groups whole, %d ABORTED, %d never read, %d LLR lines in the closed group"
 BUILD_VALUE = cpe.NR | cpe.NT_MAX << 4 | pk.SLOTS << 8 | 5 << 12 | 1 << 16
+RELEASE_MAJOR = 1
+RELEASE_MINOR = 0
 
 
 async def start(dut, busy=0.0, read_latency=8, write_latency=4, labels=None, thresholds=None):
@@ -109,6 +111,9 @@ async def register_map(dut):
         assert await env.read(pk.ID) == pk.ID_VALUE
         build = await env.read(pk.BUILD)
         assert build == BUILD_VALUE, f"BUILD reads {build:#x}, expected {BUILD_VALUE:#x}"
+        version = await env.read(pk.VERSION)
+        assert version == RELEASE_MAJOR << 8 | RELEASE_MINOR, f"VERSION reads {version:#x}"
+        dut._log.info("VERSION reads release %d.%d", version >> 8 & 0xFF, version & 0xFF)
 
         # Check the ring registers' fields and reset values
         masks = {pk.RING_BASE_LO: 0xFFFFFFC0, pk.RING_BASE_HI: 0xFFFFFFFF, pk.RING_SIZE: 0x1FF, pk.RING_TAIL: 0x1FF}
@@ -127,7 +132,7 @@ async def register_map(dut):
         for address in (0x418, 0x41C, 0x500, 0x800, 0xFFC):
             await env.write(address, 0xFFFFFFFF, error=True)
             assert await env.read(address, error=True) == 0, f"unmapped {address:#05x} reads non-zero"
-        dut._log.info("ID, BUILD and ring registers as specified")
+        dut._log.info("ID, BUILD, VERSION and ring registers as specified")
 
         # Raise a completion interrupt, then pop it away
         await env.write(pk.IRQ_ENABLE, pk.IRQ_COMPLETION)

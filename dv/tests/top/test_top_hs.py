@@ -40,6 +40,8 @@ RE_BUFFER_GROUPS = 14
 FORCE_LMMSE = fixed.DET_LMMSE
 FORCE_KBEST = fixed.DET_KBEST
 AUTO = fixed.DET_AUTO
+RELEASE_MAJOR = 1
+RELEASE_MINOR = 0
 
 
 async def start(dut, input_busy=0.0, output_busy=0.0, labels=None, thresholds=None):
@@ -1235,6 +1237,9 @@ async def register_map(dut):
         build = await env.read(pk.BUILD)
         log2_contexts = pk.CONTEXTS.bit_length() - 1
         assert build == 4 | 4 << 4 | pk.SLOTS << 8 | log2_contexts << 12, f"BUILD reads {build:#x}"
+        version = await env.read(pk.VERSION)
+        assert version == RELEASE_MAJOR << 8 | RELEASE_MINOR, f"VERSION reads {version:#x}"
+        dut._log.info("VERSION reads release %d.%d", version >> 8 & 0xFF, version & 0xFF)
 
         # Check byte strobes on a staging word
         word = pk.JOB_WORD + 4 * 5
@@ -1243,7 +1248,7 @@ async def register_map(dut):
         assert await env.read(word) == 0x11BB33DD
 
         # Check unmapped and CPE-only addresses
-        for address in (0x01C, 0x06C, 0x078, 0x0A0, 0x114, 0x1F0, pk.RING_BASE_LO, pk.RING_CTRL, 0x800, 0xFFC):
+        for address in (0x06C, 0x078, 0x07C, 0x0A0, 0x114, 0x1F0, pk.RING_BASE_LO, pk.RING_CTRL, 0x800, 0xFFC):
             await env.write(address, 0xFFFFFFFF, error=True)
             value = await env.read(address, error=True)
             assert value == 0, f"unmapped {address:#05x} reads {value:#x}"
@@ -1252,9 +1257,11 @@ async def register_map(dut):
         assert await env.read(pk.JOB_SUBMIT) == 0
         await env.write(pk.ID, 0)
         assert await env.read(pk.ID) == pk.ID_VALUE
+        await env.write(pk.VERSION, 0)
+        assert await env.read(pk.VERSION) == RELEASE_MAJOR << 8 | RELEASE_MINOR, "VERSION changed by a write"
         await env.apb.write(pk.JOB_SUBMIT, 1, strb=0b1110)
         assert (await env.read(pk.STATUS) >> 4) & 7 == 0, "JOB_SUBMIT acted without pstrb[0]"
-        dut._log.info("ID, BUILD, strobes and unmapped addresses as specified")
+        dut._log.info("ID, BUILD, VERSION, strobes and unmapped addresses as specified")
 
         # Abort an unknown job
         await env.abort(200)

@@ -16,6 +16,7 @@ STATUS = 0x00C
 IRQ_ENABLE = 0x010
 IRQ_STATUS = 0x014
 IRQ_CLEAR = 0x018
+VERSION = 0x01C
 JOB_WORD = 0x020
 JOB_SUBMIT = 0x060
 ABORT = 0x064
@@ -56,7 +57,7 @@ def table_words(base):
 
 def mapped_words(cpe):
     """Return every mapped word offset of the register table."""
-    words = {ID, BUILD, CTRL, STATUS, IRQ_ENABLE, IRQ_STATUS, IRQ_CLEAR, JOB_SUBMIT, ABORT, ABORT_STATUS}
+    words = {ID, BUILD, VERSION, CTRL, STATUS, IRQ_ENABLE, IRQ_STATUS, IRQ_CLEAR, JOB_SUBMIT, ABORT, ABORT_STATUS}
     words |= {COMPLETION, COMPLETION_LEVEL, FAULT_CAPTURE, STAT_GROUPS_LMMSE, STAT_GROUPS_KBEST}
     words |= {STAT_RES, STAT_JOBS, STAT_CLEAR}
     words |= {JOB_WORD + 4 * index for index in range(16)}

@@ -44,6 +44,7 @@ from ctrl_bench import (
     STAT_RES,
     STATUS,
     THRESHOLD,
+    VERSION,
     ApbPort,
     apb_host,
     idle_apb,
@@ -57,6 +58,8 @@ from pmd_reset import check_reset_held
 
 SOURCES = 4
 FAULT_CODES = 16
+RELEASE_MAJOR = 1
+RELEASE_MINOR = 0
 
 
 def _cpe():
@@ -119,6 +122,8 @@ def _reset_value(offset, cpe):
         return ID_VALUE
     if offset == BUILD:
         return _build_value(cpe)
+    if offset == VERSION:
+        return RELEASE_MAJOR << 8 | RELEASE_MINOR
     return 0
 
 
@@ -155,6 +160,14 @@ async def register_map_after_reset(dut):
         value = int.from_bytes(await host.read(offset), "little")
         assert value == _reset_value(offset, cpe), f"{offset:#05x} changed by unmapped writes: {value:#x}"
     dut._log.info("%d mapped and %d unmapped words checked", len(mapped), 1024 - len(mapped))
+
+    # Read the release number past a write, which VERSION ignores without PSLVERR
+    await host.write(VERSION, 0xFFFFFFFF)
+    version = int.from_bytes(await host.read(VERSION), "little")
+    major, minor = version >> 8 & 0xFF, version & 0xFF
+    assert version >> 16 == 0, f"VERSION reads {version:#x}, bits 31:16 not zero"
+    assert (major, minor) == (RELEASE_MAJOR, RELEASE_MINOR), f"VERSION reads release {major}.{minor}"
+    dut._log.info("VERSION reads release %d.%d", major, minor)
 
 
 @cocotb.test()
@@ -1022,6 +1035,8 @@ def test_register_header():
     codes = {"JOB_OK": 0, "JOB_DESC_ERROR": 1, "JOB_GROUP_ERROR": 2, "JOB_ABORTED": 3, "JOB_BUS_ERROR": 4}
     codes.update({"FAULT_DESC_FIELD": 1, "FAULT_DESC_DUP_ID": 2, "FAULT_ABORTED": 10, "FAULT_RING_FETCH": 12})
     codes.update({"RING_CTRL_HALTED": 1 << 0, "RING_CTRL_BUSY": 1 << 1})
+    codes.update({"VERSION_MINOR_SHIFT": 0, "VERSION_MINOR_MASK": 0xFF, "VERSION_MAJOR_SHIFT": 8})
+    codes.update({"VERSION_MAJOR_MASK": 0xFF00})
     for name, value in codes.items():
         assert defines[name] == value, f"PMD_{name}"
         checked += 1
