@@ -31,8 +31,8 @@ module pmd_recip
   logic [TAG_W-1:0] tag[STAGES];
   logic [RECIP_POS_W-1:0] position[STAGES];
   logic saturated[STAGES];
-  logic [RECIP_M_W-1:0] mantissa[STAGES];
-  logic [RECIP_Z_W-1:0] z[STAGES];
+  logic [RECIP_M_W-1:0] mantissa[1:STAGES-1];
+  logic [RECIP_Z_W-1:0] z[1:STAGES-1];
   logic [PRODUCT_W-1:0] product[RECIP_ITER];
   logic [DELTA_W-1:0] delta[RECIP_ITER];
   logic [UPDATE_W-1:0] update[RECIP_ITER];
