@@ -85,6 +85,8 @@ module pmd_dma_read
   logic        [DMA_BURST_W-1:0] burst_beats;
   logic        [DMA_BURST_W-1:0] size_beats;
   logic                          room_ok;
+  logic                          channel_room;
+  logic                          channel_turn;
   logic                          channel_paced;
   logic                          issue;
   logic                          packet_end;
@@ -179,11 +181,16 @@ module pmd_dma_read
   assign room_ok = (to_re ? re_control.room : ch_control.room) >= DMA_BUFFER_COUNT_W'(burst_beats);
 
   // Read a channel only once the RE buffer can take every RE beat held here and the whole
-  // RE packet of its group. Ingest then never waits on the RE buffer between a channel's
-  // read and the QRD, which a rank-deficient channel at K=16 cannot afford.
-  assign channel_paced = to_re ||
-      32'(flush.re_room) * RE_BEATS + 32'(re_control.room) >=
+  // RE packet of its group, and only while fewer than DMA_CHANNELS_AHEAD channels are on
+  // their way to the QRD. A channel then waits at most about two QRD intervals before the
+  // QRD takes it, which keeps a rank-deficient channel within the capture bound. The count
+  // takes a channel twice while its packet is sent into an open group, which only delays
+  // the next read.
+  assign channel_room = 32'(flush.re_room) * RE_BEATS + 32'(re_control.room) >=
       DMA_RE_BUFFER_BEATS + 32'(current.re_beats) + ROOM_SPARE_RES * RE_BEATS;
+  assign channel_turn = !packet_first ||
+      32'(ch_control.packets) + 32'(flush.channels_held) < DMA_CHANNELS_AHEAD;
+  assign channel_paced = to_re || (channel_room && channel_turn);
 
   assign issue = plan_state == PLAN_ISSUE && room_ok && channel_paced && (!ar.valid || ar.ready) &&
       !abort_current &&
@@ -375,5 +382,9 @@ module pmd_dma_read
   logic unused_job;
   assign unused_job = ^{job.start_withdraw, job.pending_valid, job.done_valid, job.done_slot,
       job.done_cut, r.last};
+
+  // Only channel packets are paced by count
+  logic unused_re_packets;
+  assign unused_re_packets = ^re_control.packets;
 
 endmodule

@@ -68,6 +68,7 @@ module pmd_dma_stream
 
   // Queue packets
   assign control.packet_full = queue_count == (QUEUE_W + 1)'(DMA_PACKETS_QUEUED);
+  assign control.packets = DMA_PACKETS_W'(queue_count) + DMA_PACKETS_W'(state != OUT_IDLE);
 
   always_ff @(posedge clk) begin
     if (control.packet_valid) begin

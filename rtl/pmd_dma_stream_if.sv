@@ -14,6 +14,9 @@ interface pmd_dma_stream_if (
   logic [DMA_PACKET_BEATS_W-1:0] packet_beats;
   logic                          packet_full;
 
+  // Packets queued or being sent
+  logic [     DMA_PACKETS_W-1:0] packets;
+
   // Buffer space taken by a burst when it is issued
   logic                          reserve_valid;
   logic [       DMA_BURST_W-1:0] reserve_beats;
@@ -40,6 +43,7 @@ interface pmd_dma_stream_if (
       output write_error,
       output cut,
       input packet_full,
+      input packets,
       input room,
       input drained
   );
@@ -56,6 +60,7 @@ interface pmd_dma_stream_if (
       input write_error,
       input cut,
       output packet_full,
+      output packets,
       output room,
       output drained
   );

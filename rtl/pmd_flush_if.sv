@@ -8,15 +8,18 @@ interface pmd_flush_if (
   import pmd_pkg::*;
 
   // Beats or reads of an aborted job are still on their way to ingest
-  logic              busy;
+  logic                       busy;
 
   // Free RE slots in the RE buffer, a cycle old
-  logic [RE_BUF_W:0] re_room;
+  logic [         RE_BUF_W:0] re_room;
 
-  modport dma(output busy, input re_room);
+  // Groups that ingest holds on their way to the QRD, a cycle old
+  logic [CHANNELS_HELD_W-1:0] channels_held;
 
-  modport ingest(input busy, output re_room);
+  modport dma(output busy, input re_room, input channels_held);
 
-  modport monitor(input busy, input re_room);
+  modport ingest(input busy, output re_room, output channels_held);
+
+  modport monitor(input busy, input re_room, input channels_held);
 
 endinterface

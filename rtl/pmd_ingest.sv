@@ -532,6 +532,20 @@ module pmd_ingest #(
     end
   end
 
+  // Report the groups held ahead of the QRD: the open group, the normalizer's and the offer
+  if (DMA) begin : g_channels_held
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        flush.channels_held <= '0;
+      end else begin
+        flush.channels_held <= CHANNELS_HELD_W'(group_open) + CHANNELS_HELD_W'(!record_ready) +
+            CHANNELS_HELD_W'(qrd.valid);
+      end
+    end
+  end else begin : g_no_channels_held
+    assign flush.channels_held = '0;
+  end
+
   assign rebuf.write_enable   = re_payload_take;
   assign rebuf.write_address  = write_pointer[RE_BUF_W-1:0];
   assign rebuf.write_lane     = re_lane;

@@ -90,6 +90,11 @@ package pmd_pkg;
   localparam int unsigned DMA_BURST_W = $clog2(AXI_BURST_MAX + 1);
   localparam int unsigned DMA_BUFFER_COUNT_W = $clog2(DMA_RE_BUFFER_BEATS + 1);
   localparam int unsigned DMA_PACKETS_QUEUED = 4;
+  localparam int unsigned DMA_PACKETS_W = $clog2(DMA_PACKETS_QUEUED + 2);
+
+  // Channels read and not yet taken by the QRD, at most
+  localparam int unsigned DMA_CHANNELS_AHEAD = 2;
+  localparam int unsigned CHANNELS_HELD_W = 2;
   localparam int unsigned DESC_BEATS = DESC_BYTES / AXI_BEAT_BYTES;
 
   // Input samples and noise level

@@ -128,9 +128,9 @@ module pmd_top_hs
   // Without a DMA an abort has nothing to flush, so ingest ends the job at once
   assign flush.busy            = 1'b0;
 
-  // No DMA paces its reads by the RE buffer room
+  // No DMA paces its reads by the RE buffer room or the groups held
   logic unused_re_room;
-  assign unused_re_room = ^flush.re_room;
+  assign unused_re_room = ^{flush.re_room, flush.channels_held};
 
   pmd_core #(
       .NR         (NR_HS),

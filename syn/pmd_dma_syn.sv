@@ -75,8 +75,9 @@ module pmd_dma_syn
     input logic                      job_abort_valid,
     input logic [        SLOT_W-1:0] job_abort_slot,
 
-    output logic              flush_busy,
-    input  logic [RE_BUF_W:0] re_room,
+    output logic                       flush_busy,
+    input  logic [         RE_BUF_W:0] re_room,
+    input  logic [CHANNELS_HELD_W-1:0] channels_held,
 
     // Packet streams to ingest
     output logic              ch_tvalid,
@@ -217,6 +218,7 @@ module pmd_dma_syn
 
   assign flush_busy            = flush.busy;
   assign flush.re_room         = re_room;
+  assign flush.channels_held   = channels_held;
 
   // Map the streams
   assign ch_tvalid             = ch.tvalid;

@@ -3,23 +3,24 @@
 module pmd_dma_read_props
   import pmd_pkg::*;
 (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic                   start_valid,
-    input logic                   start_ready,
-    input desc_t                  start_desc,
-    input logic  [    SLOT_W-1:0] start_slot,
-    input logic                   start_placeholder,
-    input logic                   abort_valid,
-    input logic  [    SLOT_W-1:0] abort_slot,
-    input logic                   ar_ready,
-    input logic                   r_valid,
-    input logic  [AXI_DATA_W-1:0] r_data,
-    input logic                   r_error,
-    input logic                   r_last,
-    input logic                   ch_tready,
-    input logic                   re_tready,
-    input logic  [    RE_BUF_W:0] re_room
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        start_valid,
+    input logic                        start_ready,
+    input desc_t                       start_desc,
+    input logic  [         SLOT_W-1:0] start_slot,
+    input logic                        start_placeholder,
+    input logic                        abort_valid,
+    input logic  [         SLOT_W-1:0] abort_slot,
+    input logic                        ar_ready,
+    input logic                        r_valid,
+    input logic  [     AXI_DATA_W-1:0] r_data,
+    input logic                        r_error,
+    input logic                        r_last,
+    input logic                        ch_tready,
+    input logic                        re_tready,
+    input logic  [         RE_BUF_W:0] re_room,
+    input logic  [CHANNELS_HELD_W-1:0] channels_held
 );
 
   logic first_cycle;
@@ -84,6 +85,7 @@ module pmd_dma_read_props
   assign u_ch.tready = ch_tready;
   assign u_re.tready = re_tready;
   assign u_flush.re_room = re_room;
+  assign u_flush.channels_held = channels_held;
 
   pmd_dma_read u_read (
       .clk  (clk),

@@ -103,6 +103,7 @@ module pmd_dma_syn_x_tb
       .job_abort_slot    ('0),
       .flush_busy        (controls[5]),
       .re_room           ('0),
+      .channels_held     ('0),
       .ch_tvalid         (controls[4]),
       .ch_tready         (1'b1),
       .ch_tdata          (),

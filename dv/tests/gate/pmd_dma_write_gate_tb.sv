@@ -175,6 +175,7 @@ module pmd_dma_write_gate_tb
       .job_abort_slot    ('0),
       .flush_busy        (),
       .re_room           ('0),
+      .channels_held     ('0),
       .ch_tvalid         (),
       .ch_tready         (1'b1),
       .ch_tdata          (),

@@ -1263,10 +1263,9 @@ async def fault_capture_rank_deficient(dut):
 
 @cocotb.test()
 async def fault_capture_rank_deficient_2rb(dut):
-    # 2-RB groups at the CPE minimum, where ingest takes a group faster than the QRD's
-    # initiation interval, so that the singular channel queues behind earlier groups. K=8
-    # drains the RE buffer twice as fast as K=16, so the channel read hold, which brings a
-    # channel to the QRD soon after its read, starts at a later group.
+    # 2-RB groups at the CPE minimum, where the DMA reads a group faster than the QRD's
+    # initiation interval, so that without the channel count the singular channel would
+    # queue behind earlier groups
     env = await start(dut)
 
     async def body():
@@ -2090,8 +2089,7 @@ CASES = {
     "fault_capture_latency": None,
     "fault_capture_y_overflow": None,
     "fault_capture_rank_deficient": None,
-    "fault_capture_rank_deficient_2rb": "RANK_DEFICIENT captured 2,055 cycles after the singular channel's last "
-    "beat with 2-RB groups at K=8, above the 2,000-cycle bound",
+    "fault_capture_rank_deficient_2rb": None,
     "write_bursts_full": None,
     "fault_merge_both_sides": None,
     "abort_flush_channel_packet": None,

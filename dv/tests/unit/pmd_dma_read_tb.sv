@@ -41,20 +41,21 @@ module pmd_dma_read_tb
     output logic [DESC_WORDS*APB_DATA_W-1:0] ring_submit_image,
 
     // Job starts and aborts
-    input  logic                     job_start_valid,
-    input  logic                     job_start_ready,
-    input  logic [     JOB_ID_W-1:0] job_id,
-    input  logic [              3:0] job_layers,
-    input  logic [              2:0] job_group_rbs,
-    input  logic [GROUP_COUNT_W-1:0] job_group_count,
-    input  logic [   AXI_ADDR_W-1:0] job_channel_addr,
-    input  logic [   AXI_ADDR_W-1:0] job_re_addr,
-    input  logic [       SLOT_W-1:0] job_slot,
-    input  logic                     job_placeholder,
-    input  logic                     job_abort_valid,
-    input  logic [       SLOT_W-1:0] job_abort_slot,
-    output logic                     flush_busy,
-    input  logic [       RE_BUF_W:0] re_room,
+    input  logic                       job_start_valid,
+    input  logic                       job_start_ready,
+    input  logic [       JOB_ID_W-1:0] job_id,
+    input  logic [                3:0] job_layers,
+    input  logic [                2:0] job_group_rbs,
+    input  logic [  GROUP_COUNT_W-1:0] job_group_count,
+    input  logic [     AXI_ADDR_W-1:0] job_channel_addr,
+    input  logic [     AXI_ADDR_W-1:0] job_re_addr,
+    input  logic [         SLOT_W-1:0] job_slot,
+    input  logic                       job_placeholder,
+    input  logic                       job_abort_valid,
+    input  logic [         SLOT_W-1:0] job_abort_slot,
+    output logic                       flush_busy,
+    input  logic [         RE_BUF_W:0] re_room,
+    input  logic [CHANNELS_HELD_W-1:0] channels_held,
 
     // Packet streams
     output logic              ch_tvalid,
@@ -189,6 +190,7 @@ module pmd_dma_read_tb
   assign job.done_cut = 1'b0;
   assign flush_busy = flush.busy;
   assign flush.re_room = re_room;
+  assign flush.channels_held = channels_held;
 
   // Streams
   assign ch_tvalid = ch.tvalid;

@@ -350,6 +350,7 @@ class Bench:
         self.ring_busy = {}
         self.head_clear = False
         self.re_room = RE_BUFFER_RES
+        self.channels_held = 0
 
     async def start(self):
         dut = self.dut
@@ -364,6 +365,7 @@ class Bench:
                      "write_fault_code", "write_fault_job_id", "write_fault_group_index"):
             getattr(dut, name).value = 0
         dut.re_room.value = self.re_room
+        dut.channels_held.value = self.channels_held
 
         # Sample the outputs only after a rising edge in reset, because a clock that starts
         # at 1 falls at time zero, before any edge has reset the flops
@@ -400,6 +402,7 @@ class Bench:
         dut.ring_head_clear.value = int(self.head_clear)
         self.head_clear = False
         dut.re_room.value = self.re_room
+        dut.channels_held.value = self.channels_held
 
         # Streams
         for sink in self.sinks.values():
