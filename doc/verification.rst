@@ -653,16 +653,15 @@ also pass on a design that drops such packets at ingest without the flush.
 In the ``abort_held`` cases the memory holds every write response, so the LLR output stops
 and ingest soon stops taking input. The case waits until neither stream has moved for 400
 cycles and aborts there. Because the DMA reads a channel only once the RE buffer can take
-its group's REs, a job held by the RE buffer stops between groups. From the same checker
-handshakes the two RE buffer cases check that every packet of the job that ingest has
-begun is taken whole by the ABORT write, and from the read requests that the next
-group's channel has not been read. The context case checks that the RE stream offers a
-payload beat of a begun packet of the job, untaken from the ABORT write until the abort
-acts, and that all 32 contexts are held. Every packet of the job begun by then must be sent
-whole, and none may begin after it. A header that is offered and not taken at the abort is
-not reached. In the context case ingest had taken the header and the first payload beat
-of both packets it stopped on (default seed). The README (Known issues) gives a reading
-of these stalls, by which none can leave a header waiting at the CPE top.
+its group's REs, and not while two channels are on their way to the QRD, a held job stops
+between groups. From the same checker handshakes all three cases check that every packet
+of the job that ingest has begun is taken whole by the ABORT write, and from the read
+requests that the next group's channel has not been read. The context case also checks
+that all 32 contexts are held. Every packet of the job begun by then must be sent whole,
+and none may begin after it. A header that is offered and not taken at the abort is not
+reached, and since the channel count no CPE case stops ingest inside a packet at a context
+wait either, because the group that waits for a context has been read whole and holds the
+count. The README (Known issues) gives a reading of these stalls.
 
 In every CPE case the bound ``pmd_re_room_checker`` fails the run if ingest holds an RE
 payload beat back on a full RE buffer (``a_re_payload_room``), which the DMA's hold of

@@ -781,23 +781,22 @@ def check_held_point(env, job, point, held):
         else f"{name} not held"
         for name, stall in stalls.items()
     )
-    if point != "context wait":
-        # The DMA reads no channel until the RE buffer can take its group's REs, so a job
-        # held by the RE buffer stops between groups, with the next channel not read
-        packets = [packet for name in ("ch", "re") for packet in probe.packets[name] if packet["job_id"] == job.job_id]
-        open_packets = [packet for packet in packets if packet["end"] is None or packet["end"] > first]
-        assert packets and not open_packets, f"{point}: packets of job {job.job_id} open at the abort: {open_packets}"
-        group = max(packet["group"] for packet in packets) + 1
-        assert group < job.group_count, f"{point}: every group of job {job.job_id} taken before the abort"
-        issued = issued_beats(env, job.channel_addr + group * cpe.channel_bytes(job.layers), cpe.channel_bytes(job.layers))
-        assert issued == 0, f"{point}: channel of group {group} read before the abort ({issued} beats)"
-        return shown + f", groups 0 to {group - 1} taken whole, channel of group {group} not read"
-    held_re = stalls["re"]
-    assert held_re and held_re["job_id"] == job.job_id and held_re["beat"] > 0, (
-        f"{point}: RE stream not held inside a begun packet of job {job.job_id} through the abort: {shown}"
-    )
-    assert held == pk.CONTEXTS, f"{point}: {held} contexts held at the abort, expected {pk.CONTEXTS}: {shown}"
-    return shown + f", {held} contexts held"
+    # The DMA reads no channel until the RE buffer can take its group's REs, nor while two
+    # channels are on their way to the QRD, so a held job stops between groups with the next
+    # channel not read. At a context wait the two are the group read whole and waiting for a
+    # context, and the group at the normalizer.
+    packets = [packet for name in ("ch", "re") for packet in probe.packets[name] if packet["job_id"] == job.job_id]
+    open_packets = [packet for packet in packets if packet["end"] is None or packet["end"] > first]
+    assert packets and not open_packets, f"{point}: packets of job {job.job_id} open at the abort: {open_packets}"
+    group = max(packet["group"] for packet in packets) + 1
+    assert group < job.group_count, f"{point}: every group of job {job.job_id} taken before the abort"
+    issued = issued_beats(env, job.channel_addr + group * cpe.channel_bytes(job.layers), cpe.channel_bytes(job.layers))
+    assert issued == 0, f"{point}: channel of group {group} read before the abort ({issued} beats)"
+    shown += f", groups 0 to {group - 1} taken whole, channel of group {group} not read"
+    if point == "context wait":
+        assert held == pk.CONTEXTS, f"{point}: {held} contexts held at the abort, expected {pk.CONTEXTS}: {shown}"
+        shown += f", {held} contexts held"
+    return shown
 
 
 async def abort_held_input(env, point):
