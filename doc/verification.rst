@@ -547,6 +547,11 @@ Case                                  Purpose
                                       (orthogonal channel, no received signal)
 ``kbest_fast_then_slow``              A 16-group K=8 job and a K=16 job behind it, long enough that
                                       the first K=16 RE enters the tree right behind the last K=8 RE
+``both_detectors_write``              Two 6-layer jobs of 2-RB groups in automatic mode (K=8, then
+                                      K=16), each with groups K-best, LMMSE, K-best, LMMSE, so that
+                                      REs of both detectors reach the packer in one cycle. Fails if
+                                      ``pmd_pack_checker.c_both_detectors_write`` is not hit (see
+                                      Cover points)
 ``selector_full``                     A 48-group job of 8-layer 2-RB groups read at full rate, in
                                       which the selector holds two groups for the R inversion
 ``qrd_slots_full``                    11 jobs of 2-RB groups read at full rate, each aborted once
@@ -1342,13 +1347,29 @@ Point                                    Build              Case                
 153. It has been run alone with ``PMD_COVERAGE=1`` (36 s of simulation after a 6-minute
 build, the point hit in 956 cycles). The write FIFO checker's two points later raised the
 required points to 157, and two CPE top points were then listed as open (README, Known
-issues), which leaves the 155 that the CI run above hit.
+issues), which leaves the 155 that the CI run above hit. ``both_detectors_write`` was added
+after that run and makes ``pmd_pack_checker.c_both_detectors_write`` required again in
+``pmd_top_cpe_tb``, which raises the required points to 156. Run alone with
+``PMD_COVERAGE=1``, it hit the point in 21 cycles.
 
 The run times are those of the coverage builds on the shared machine. every_slot_held also
 passed with the CPE parameters (32 s), in a build without coverage. ``y_overflow_groups``
 was measured under the name ``y_overflow``, which also selects ``fault_capture_y_overflow``,
 so it was renamed, and it passed alone under its new name in 8 s on a less loaded machine. In ``selector_full`` the QRD held at most 11 groups and the selector
 two. A 24-group version of the same job did not fill the selector.
+
+Both detectors write the reorder buffer in one cycle when an LMMSE RE and a K-best RE
+reach the packer together. From the RE issue to the packer, measured at the CPE top, an
+LMMSE RE takes 36 cycles and a K-best RE 326 (K of 8 or less) or 462, so the LMMSE RE must
+be issued 290 or 426 cycles after the K-best RE, both 2 modulo 8. REs issued back to back
+are 8 or 16 cycles apart, so the two meet only across a gap in the issue. Before the list
+LLR unit gained two stages the difference was a multiple of 8, and any K-best group
+followed by an LMMSE group met. In ``both_detectors_write`` each job starts with a K-best
+group and an LMMSE group, which leave the QRD 144 cycles apart. The R inversion takes 20
+cycles for a K-best group and 272 plus the layer count for an LMMSE group (measured at the
+top), so group 1 starts 396 + L cycles after group 0, after the last RE of group 0. At 6
+layers that is 402 cycles, 2 modulo 8, and 10 RE pairs meet at K=8 and 11 at K=16. At 8
+layers (404 cycles) none met in a trial run. Later groups follow without a gap.
 
 The QRD holding a group in every one of its 16 slots (``pmd_qrd_checker.c_full``) is
 reached in its unit bench by every_slot_held, which holds ``out.ready`` low while groups

@@ -1,5 +1,6 @@
 """CPE top-level tests"""
 
+import dataclasses
 import os
 
 import cocotb
@@ -32,6 +33,7 @@ from pmd_env import (
 )
 from pmd_model import cpe, fixed
 from pmd_model import packets as pk
+from pmd_tags import unpack_tag
 
 # PMD_SOAK sets the job count of each random test and lengthens the throughput jobs
 SOAK_JOBS = int(os.environ.get("PMD_SOAK", "0"))
@@ -52,10 +54,15 @@ QRD_FULL_JOBS = 12
 QRD_FULL_FIRST_GROUPS = 10
 QRD_FULL_GROUPS = 12
 QRD_SLOTS = 16
+BOTH_WRITE_PATTERN = "KLKL"
+BOTH_WRITE_LAYERS = 6
+BOTH_WRITE_MEET = {8: 290, 16: 426}
 FORCE_LMMSE = fixed.DET_LMMSE
 FORCE_KBEST = fixed.DET_KBEST
 AUTO = fixed.DET_AUTO
 ABORT_SUMMARY = "job %d aborted: %d groups whole, %d ABORTED, %d never read, %d LLR lines in the closed group"
+PACK_CHECKER = "u_top.u_core.u_pack.u_pack_checker"
+MVE_CHECKER = "u_top.u_core.u_mve.u_mve_checker"
 BUILD_VALUE = cpe.NR | cpe.NT_MAX << 4 | pk.SLOTS << 8 | 5 << 12 | 1 << 16
 
 
@@ -409,6 +416,129 @@ async def kbest_fast_then_slow(dut):
             "K=8 job of %d groups and K=16 job bit-exact, last K=8 status block in cycle %d, first K=16 in %d",
             fast.group_count, fast_end, slow_first,
         )  # fmt: skip
+
+    await env.run(body(), 60000)
+
+
+# Both detectors at the packer
+
+
+class PackWriteProbe:
+    """Cycles in which c_both_detectors_write of pmd_pack_checker holds, from the
+    checker's own inputs, cycles in which REs of both detectors reach the packer, and
+    the cycle of each group's first RE at the MVE input."""
+
+    def __init__(self, dut):
+        self.pack = inside(dut, PACK_CHECKER)
+        self.mve = inside(dut, MVE_CHECKER)
+        self.hits = []
+        self.meets = []
+        self.group_starts = []
+        cocotb.start_soon(self._watch(dut))
+
+    async def _watch(self, dut):
+        pack, mve = self.pack, self.mve
+        lmmse_write = False
+        while True:
+            await FallingEdge(dut.clk)
+            await ReadOnly()
+            if not int(pack.rst_n.value):
+                lmmse_write = False
+                continue
+            now = cycle_now()
+
+            # The cover point: a K-best grant in the cycle after a write of the LMMSE converter
+            grant = int(pack.write_grant.value)
+            if grant & 2 and lmmse_write:
+                self.hits.append(now)
+            lmmse_write = bool(int(pack.rob_write.value)) and not grant & 2
+            if int(pack.lmmse_valid.value) and int(pack.kbest_valid.value):
+                self.meets.append(now)
+            if int(mve.re_valid.value) and unpack_tag(int(mve.re_tag.value))["first"]:
+                self.group_starts.append(now)
+
+
+def spread_of(job, group):
+    h_re, h_im, _, _ = group
+    norm = fixed.normalize(h_re, h_im, job.sigma, job.modulation)
+    decomposition = fixed.qrd(norm["hc_re"], norm["hc_im"], norm["sigma_e"], job.layers, cpe.NR)
+    diagonal = np.diagonal(decomposition["r_re"])
+    return int(fixed.select(diagonal, norm["sigma_e"], job.modulation, FORCE_LMMSE)["spread"])
+
+
+def detector_groups(rng, job, pattern):
+    """Groups for job whose detectors in automatic mode follow pattern ("K" or "L" per
+    group) under one threshold for every margin bucket. Returns the groups and the
+    threshold row."""
+    pool = dataclasses.replace(job, group_count=4 * len(pattern))
+    drawn = draw_groups(rng, pool, snr_db=15.0, correlation="high")
+    job.sigma = pool.sigma
+    spreads = [spread_of(job, group) for group in drawn]
+    wanted = {kind: pattern.count(kind) for kind in "KL"}
+    splits = [
+        value
+        for value in sorted(set(spreads))
+        if sum(spread <= value for spread in spreads) >= wanted["L"]
+        and sum(spread > value for spread in spreads) >= wanted["K"]
+    ]
+    assert splits, f"no threshold splits the drawn spreads {sorted(spreads)}"
+    threshold = splits[len(splits) // 2]
+    picks = {
+        "L": iter([group for group, spread in zip(drawn, spreads) if spread <= threshold]),
+        "K": iter([group for group, spread in zip(drawn, spreads) if spread > threshold]),
+    }
+    return [next(picks[kind]) for kind in pattern], [threshold] * 8
+
+
+@cocotb.test()
+async def both_detectors_write(dut):
+    # An RE reaches the packer 36 cycles after the RE issue on the LMMSE path (MVE 17,
+    # LMMSE LLR 19) and 326 (K<=8) or 462 (K>8) on the K-best path, so an LMMSE RE meets
+    # a K-best RE issued 290 or 426 cycles before it, both 2 mod 8. REs issued back to
+    # back are 8 or 16 cycles apart, so they meet only across a gap in the issue. The
+    # first two groups of a job leave the QRD 144 cycles apart, and the R inversion takes
+    # 20 cycles for a K-best group and 272 plus the layer count for an LMMSE one, so an
+    # LMMSE group 1 starts 396 + layers cycles after a K-best group 0, after the last RE
+    # of group 0. At 6 layers that is 402, 2 mod 8, and RE n of group 1 meets RE n + 14
+    # (K=8) or (n - 3) / 2 (K=16) of group 0. Later groups follow without a gap.
+    rng = np.random.default_rng(seed_of(dut))
+    jobs = []
+    for k in BOTH_WRITE_MEET:
+        job = pk.Descriptor(
+            layers=BOTH_WRITE_LAYERS, modulation=1, det_mode=AUTO, k=k, group_rbs=cpe.MIN_RBS,
+            group_count=len(BOTH_WRITE_PATTERN),
+        )  # fmt: skip
+        groups, row = detector_groups(rng, job, BOTH_WRITE_PATTERN)
+        jobs.append((job, groups, row))
+    env = await start(dut)
+    probe = PackWriteProbe(dut)
+
+    async def body():
+        for job, groups, row in jobs:
+            # Each job starts with the block idle, so that its first groups leave the QRD one interval apart
+            await env.load_tables(banks=(0,), thresholds={(0, job.modulation): row})
+            job.job_id = env.job_id()
+            env.place(job, groups, near_page_end=False)
+            hits, meets, starts = len(probe.hits), len(probe.meets), len(probe.group_starts)
+            await env.submit(job)
+            frames = [frame for frame in env.model.frames if frame["job_id"] == job.job_id]
+            kinds = "".join("K" if frame["group"].kbest else "L" for frame in frames)
+            assert kinds == BOTH_WRITE_PATTERN, f"model detectors {kinds}, expected {BOTH_WRITE_PATTERN}"
+            await env.drain()
+            group_starts = probe.group_starts[starts:]
+            offset = group_starts[1] - group_starts[0]
+            job_hits, job_meets = probe.hits[hits:], probe.meets[meets:]
+            dut._log.info(
+                "job %d, K %d, %d layers, detectors %s bit-exact: group 1 started %d cycles after group 0 "
+                "(%d mod 8), both detectors at the packer in %d cycles (%s), c_both_detectors_write in %d",
+                job.job_id, job.k, job.layers, kinds, offset, offset % 8, len(job_meets),
+                job_meets[:1] + job_meets[-1:], len(job_hits),
+            )  # fmt: skip
+            assert job_hits, (
+                f"K {job.k}: c_both_detectors_write not hit; group 1 started {offset} cycles after group 0, and an "
+                f"LMMSE RE meets a K-best RE issued {BOTH_WRITE_MEET[job.k]} cycles before it"
+            )
+        await env.check_registers()
 
     await env.run(body(), 60000)
 
@@ -2077,6 +2207,7 @@ CASES = {
     "y_overflow_groups": None,
     "identical_peds": None,
     "kbest_fast_then_slow": None,
+    "both_detectors_write": None,
     "selector_full": None,
     "qrd_slots_full": None,
     "kbest_abort_k_change": None,

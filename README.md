@@ -204,11 +204,12 @@ The test suite passes with these items open. Each has its reason.
    The handset job queue then relies on the packer reporting a job's last status in the
    cycle after that beat's handshake, which its checker asserts and the handset proof of
    `make formal` assumes.
-6. Thirteen cover points are open and printed on every run without failing it: the RAM
+6. Twelve cover points are open and printed on every run without failing it: the RAM
    checker's read in the cycle after a write, in every build but the RAM benches, and in
-   the CPE top a full RE buffer, which the channel read hold should now prevent, and both
-   detectors writing the packer's reorder buffer in one cycle, which no CPE case has
-   reached since the list LLR unit gained two stages. The MVE
+   the CPE top a full RE buffer, which the channel read hold should now prevent. Both
+   detectors writing the packer's reorder buffer in one cycle is required again in the
+   CPE top: `test_top_cpe[both_detectors_write]` reaches it across the gap before a
+   job's second group, and fails if the latencies move it again. The MVE
    reading a group's parameters in the cycle after their broadcast (both tops) and the QRD
    holding 16 groups (handset) are listed as unreachable from bounds, not from a proof,
    and `test_top_cpe[qrd_slots_full]` fills the QRD with no margin (verification document,
