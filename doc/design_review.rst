@@ -544,8 +544,12 @@ what now covers the rule.
        of 2 REs covers both cases, so the 3 of the RTL leave one RE of margin.
      - ``a_re_payload_room`` in ``pmd_re_room_checker``, bound to ingest in both top-level
        builds and judged in the CPE only, run by ``test_top_cpe``; ``test_dma_read``
-       channel_paced. In a scratch copy whose compare leaves out the RE stream's beats the
-       assertion fails in ``[abort_held_re_buffer_full]`` and
-       ``[abort_held_unissued_reads]``. With a spare of 0 it does not fail in these two cases
-       or in ``[fault_capture_rank_deficient]``, so no top-level case reaches the threshold
-       with stream beats in flight and no RE read out (README, Known issues).
+       channel_paced; ``test_top_cpe[re_room_threshold_in_flight]``, which holds a channel
+       read while the room meets the compare without spare REs by 1 buffer beat, with 6
+       stream beats in flight and no RE read out. Deliberate test bugs on scratch copies:
+       with a spare of 0 the assertion fails in ``[re_room_threshold_in_flight]``, and with
+       spares of 1 and 2 that case passes (README, Known issues).
+       ``[abort_held_re_buffer_full]`` and ``[fault_capture_rank_deficient]`` pass with all
+       three spares. A copy whose compare left out the RE stream's beats failed the
+       assertion in ``[abort_held_re_buffer_full]`` and ``[abort_held_unissued_reads]``, on
+       the RTL before the channel count rule (DMA_CHANNELS_AHEAD).

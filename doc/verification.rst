@@ -596,6 +596,12 @@ Case                                  Purpose
                                       thirty-two K=8 groups of 2 RBs, the CPE minimum, where ingest
                                       takes a group faster than the QRD. A known issue (README,
                                       Known issues)
+``re_room_threshold_in_flight``       Every write response held, so that the RE issue stops inside
+                                      a job of nine 4-layer 4-RB groups, then a job of 3-RB groups
+                                      sized so that its last channel waits with the RE buffer one
+                                      RE short of that group's packet. The read must be held by RE
+                                      room alone while the room meets the compare without spare REs
+                                      and RE beats are on their way into the RE buffer (HR1)
 ``write_bursts_full``                 Every write response held while 8-layer 64-QAM groups leave:
                                       8 write bursts in flight for 400 cycles, counted at the ports
                                       and by the AXI checker, and no ninth address offered
@@ -668,6 +674,19 @@ In every CPE case the bound ``pmd_re_room_checker`` fails the run if ingest hold
 payload beat back on a full RE buffer (``a_re_payload_room``), which the DMA's hold of
 channel reads must prevent. Only the top-level builds bind it, because the ingest unit
 bench sends packets without that hold, and it judges nothing in the handset.
+
+``re_room_threshold_in_flight`` takes that hold to its threshold. It reads the DMA's read
+state, ``re_room`` and the RE stream's reserved beats through the hierarchy, and counts
+as in flight the stream beats that neither count holds (the rest of the stream's output
+register, ingest's input buffer and the lanes of a part-written RE). In a run of the case
+alone on the default seed, as ``make test`` runs it, the first job stops the RE issue
+after 243 REs and leaves 323 REs free, so the second job has nine 3-RB groups. The last
+channel is then held for 121 cycles in which the room meets the compare without spare REs
+by up to 1 buffer beat, with up to 6 stream beats in flight and no RE read out, first at
+66 free REs and 5 free stream buffer beats. Once every RE is in, 35 REs are free for a
+36-RE packet, so a hold without spare REs would leave ingest waiting. The case fails if
+the first job leaves a free count other than a multiple of 36 less one, which depends on
+how many REs the output path takes before it stops.
 
 The specification bounds fault capture from the block accepting the input beat. In the
 CPE the block accepts a beat at its R handshake, because ``m_axi_rready`` is always high,

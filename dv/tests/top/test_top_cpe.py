@@ -52,6 +52,13 @@ QRD_FULL_JOBS = 12
 QRD_FULL_FIRST_GROUPS = 10
 QRD_FULL_GROUPS = 12
 QRD_SLOTS = 16
+RE_BUFFER_RES = 512
+RE_STREAM_BEATS = 64
+RE_BEATS = cpe.re_bytes(1) // BEAT_BYTES
+PLAN_ISSUE = 2
+ROOM_FIRST_GROUPS = 9
+ROOM_RBS = 3
+ROOM_QUIET = 1500
 FORCE_LMMSE = fixed.DET_LMMSE
 FORCE_KBEST = fixed.DET_KBEST
 AUTO = fixed.DET_AUTO
@@ -1275,6 +1282,144 @@ async def fault_capture_rank_deficient_2rb(dut):
     await env.run(body(), 60000)
 
 
+# Channel read hold at the RE buffer threshold
+
+
+class RoomProbe:
+    """Cycles in which the DMA holds a group's channel read for RE buffer room alone.
+
+    Each keeps the margin, in RE stream buffer beats, by which the room meets the compare
+    without spare REs (the RE buffer's free slots, a cycle old, against the group's RE
+    packet and every beat that the RE stream holds or has reserved), and the stream beats
+    that neither count holds: the rest of the beat in the stream's output register, ingest's
+    input buffer and the lanes of a part-written RE.
+    """
+
+    def __init__(self, dut, packet_beats):
+        self.dut = dut
+        self.packet_beats = packet_beats
+        self.read = inside(dut, "u_top.u_dma.u_read_side.u_read")
+        self.stream = inside(dut, "u_top.u_dma.u_read_side.u_read.u_re_stream")
+        self.ingest = inside(dut, "u_top.u_core.u_ingest")
+        self.re_room = inside(dut, "u_top.flush.re_room")
+        self.held = []
+        self.task = cocotb.start_soon(self._run())
+
+    def in_flight(self):
+        """Stream beats on their way into the RE buffer: output register, input buffer, lanes."""
+        output = 0
+        if int(self.stream.beat_valid.value):
+            output = 1 if int(self.stream.half.value) else 2
+        return output, int(self.ingest.u_re_skid.count.value), int(self.ingest.re_lane.value)
+
+    async def _run(self):
+        read = self.read
+        while True:
+            await FallingEdge(self.dut.clk)
+            await ReadOnly()
+            channel = int(read.plan_state.value) == PLAN_ISSUE and int(read.packet_first.value)
+            channel = channel and not int(read.to_re.value)
+            if not channel or not int(read.channel_turn.value) or int(read.channel_room.value):
+                continue
+            re_room = int(self.re_room.value)
+            room = RE_STREAM_BEATS - int(self.stream.reserved.value)
+            self.held.append(
+                {
+                    "cycle": cycle_now(),
+                    "re_room": re_room,
+                    "room": room,
+                    "margin": RE_BEATS * re_room + room - RE_STREAM_BEATS - self.packet_beats,
+                    "flight": self.in_flight(),
+                }
+            )
+
+
+@cocotb.test()
+async def re_room_threshold_in_flight(dut):
+    # Hold every write response, so that the RE issue stops inside a first job of 4-RB
+    # groups. Then size a job of 3-RB groups whose last channel waits with the RE buffer one
+    # RE short of its packet once every RE before it is in. While the previous packet's
+    # beats stream in, the room without the spare reaches the threshold, so a hold without
+    # spare REs would read the channel and ingest would wait for room.
+    env = await start(dut, read_latency=16)
+    checker = inside(dut, "u_top.u_core.u_ingest.u_ingest_checker")
+    stream = inside(dut, "u_top.u_dma.u_read_side.u_read.u_re_stream")
+
+    async def settle(what):
+        # Wait until ingest has written and the RE issue read no RE for ROOM_QUIET cycles
+        pointers = None
+        still = 0
+        while still < ROOM_QUIET:
+            await env.cycles(50)
+            now = (int(checker.write_pointer.value), int(checker.read_pointer.value))
+            still = still + 50 if now == pointers else 0
+            pointers = now
+        dut._log.info(
+            "%s: RE buffer holds %d REs, %d read out so far, at cycle %d",
+            what, int(checker.occupancy.value), pointers[1], cycle_now(),
+        )  # fmt: skip
+        return pointers[1]
+
+    async def body():
+        env.slave.hold_writes(True)
+        first = descriptor(env, layers=4, modulation=1, group_rbs=4, group_count=ROOM_FIRST_GROUPS)
+        await env.start_job(first)
+        stopped = await settle(f"job {first.job_id} held at the output")
+        assert stopped < first.group_count * first.res, f"the RE issue read all {stopped} REs of job {first.job_id}"
+
+        # Size the second job from the free REs left
+        free = RE_BUFFER_RES - int(checker.occupancy.value)
+        res = ROOM_RBS * pk.RES_PER_RB
+        groups, left = divmod(free + 1, res)
+        assert left == 0 and groups >= 2, f"{free} free REs, the case needs a multiple of {res} less one"
+        second = descriptor(env, layers=4, modulation=1, group_rbs=ROOM_RBS, group_count=groups)
+        probe = RoomProbe(dut, res * RE_BEATS)
+        await env.start_job(second)
+        await settle(f"job {second.job_id} of {groups} groups held at its last channel")
+        probe.task.cancel()
+
+        # Check that no RE was read out and every RE before the last group is in
+        read_pointer = int(checker.read_pointer.value)
+        assert read_pointer == stopped, f"the RE issue read {read_pointer - stopped} REs while the buffer filled"
+        reserved = int(stream.reserved.value)
+        assert reserved == 0 and probe.in_flight() == (0, 0, 0), (
+            f"RE beats still on their way: {reserved} reserved, in flight {probe.in_flight()}"
+        )
+        free = RE_BUFFER_RES - int(checker.occupancy.value)
+        assert free == res - 1, f"{free} free REs at the hold, expected {res - 1}"
+        last = second.group_count - 1
+        line = second.channel_addr + last * cpe.channel_bytes(second.layers)
+        read = issued_beats(env, line, cpe.channel_bytes(second.layers))
+        assert read == 0, f"channel of group {last} read with {free} free REs ({read} beats)"
+
+        # Check that the threshold was reached with beats in flight
+        reached = [sample for sample in probe.held if sample["margin"] >= 0 and any(sample["flight"])]
+        assert reached, (
+            f"no held cycle met the compare without spare REs with beats in flight, best margin "
+            f"{max((sample['margin'] for sample in probe.held), default=None)}"
+        )
+        sample = reached[0]
+        output, held, lanes = sample["flight"]
+        dut._log.info(
+            "channel of group %d held by RE room alone in %d cycles that meet the compare without spare REs, "
+            "first at cycle %d: %d free REs, %d free stream buffer beats, margin %d beats, in flight %d stream "
+            "beats in the output register, %d in ingest's input buffer and %d lanes, with %d free REs once all is in",
+            last, len(reached), sample["cycle"], sample["re_room"], sample["room"], sample["margin"],
+            output, held, lanes, free,
+        )  # fmt: skip
+        dut._log.info(
+            "over those cycles: margin at most %d beats, at most %d stream beats in flight",
+            max(sample["margin"] for sample in reached), max(sum(sample["flight"]) for sample in reached),
+        )  # fmt: skip
+
+        # Let both jobs finish
+        env.slave.hold_writes(False)
+        await env.drain()
+        await env.check_registers()
+
+    await env.run(body(), 120000)
+
+
 # Outstanding writes and the DMA fault merge
 
 
@@ -2090,6 +2235,7 @@ CASES = {
     "fault_capture_y_overflow": None,
     "fault_capture_rank_deficient": None,
     "fault_capture_rank_deficient_2rb": None,
+    "re_room_threshold_in_flight": None,
     "write_bursts_full": None,
     "fault_merge_both_sides": None,
     "abort_flush_channel_packet": None,

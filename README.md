@@ -272,8 +272,9 @@ The test suite passes with these items open. Each has its reason.
     own latency of 1,540 cycles (microarchitecture document, CPE DMA read side). The rest
     fits a channel that queues behind earlier groups, because the DMA reads a 2-RB group
     in about 97 cycles and the QRD takes one every 144.
-20. No CPE top-level case uses up the 3 spare REs of the channel read hold, so
-    `a_re_payload_room` of `pmd_re_room_checker` is not exercised at the threshold with RE
-    beats in flight and no RE read out. A scratch copy whose compare leaves out the RE
-    stream's beats fails it in two `abort_held` cases, but a copy with no spare passes
-    (design review finding HR1). `test_dma_read` channel_paced checks the threshold itself.
+20. `test_top_cpe[re_room_threshold_in_flight]` holds a channel read at the threshold of
+    the channel read hold with 6 stream beats in flight and no RE read out, and a scratch
+    copy with no spare REs fails it on `a_re_payload_room`. Copies with 1 or 2 spare REs
+    pass it, so no top-level case shows that the hold needs more than one spare RE (design
+    review finding HR1). The case sizes its second job from the REs that the first job
+    leaves free, and fails if the output path takes a count that does not fit.
