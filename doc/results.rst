@@ -56,14 +56,6 @@ pins count the ports of the top that was synthesized.
        rtl/pmd_ram_1r1w_tile.sv rtl/pmd_ram_1r1w.sv rtl/pmd_ingest_skid.sv
        rtl/pmd_ingest_fault.sv rtl/pmd_normalize.sv rtl/pmd_ingest.sv
        rtl/pmd_re_issue.sv dv/tests/unit/pmd_ingest_tb.sv"``
-   * - ``pmd_list_llr`` (handset), through its test top
-     - 57,937, 7,730 um^2, 853 pins
-     - +746.7 ps
-     - Map
-     - ``make synth SYNTH_TOP=pmd_list_llr_tb SYNTH_FILES="rtl/pmd_pkg.sv
-       rtl/pmd_grp_param_if.sv rtl/pmd_llr_if.sv rtl/pmd_kbest_list_if.sv
-       rtl/pmd_ram_1r1w_tile.sv rtl/pmd_ram_1r1w.sv rtl/pmd_list_llr.sv
-       dv/tests/unit/pmd_list_llr_tb.sv"``
 
 ``pmd_dma`` has interface ports, so it is synthesized through a flat-port wrapper in
 ``syn/``, with the DMA files of ``rtl/pmd_cpe.f`` and the package and interfaces that they
@@ -287,6 +279,17 @@ microarchitecture document), except in the QRD tree level row.
        SYNTH_FILES="rtl/pmd_pkg.sv rtl/pmd_vec_if.sv rtl/pmd_grp_param_if.sv
        rtl/pmd_llr_if.sv rtl/pmd_ram_1r1w_tile.sv rtl/pmd_ram_1r1w.sv
        rtl/pmd_lmmse_llr.sv dv/tests/unit/pmd_lmmse_llr_tb.sv"``
+   * - ``pmd_list_llr`` (handset), through its test top, 853 pins, 7,730 um^2
+     - 57,937 (58,031 placed)
+     - 0, no unrouted net
+     - +451.5 / +1,170.1 ps
+     - +44.4 / +15.3 ps
+     - Map
+     - 87 min, 18.4 GB, three flow threads
+     - ``make pnr FLOW_CORES=3 SYNTH_TOP=pmd_list_llr_tb CORE_UTILIZATION=30
+       SYNTH_FILES="rtl/pmd_pkg.sv rtl/pmd_grp_param_if.sv rtl/pmd_llr_if.sv
+       rtl/pmd_kbest_list_if.sv rtl/pmd_ram_1r1w_tile.sv rtl/pmd_ram_1r1w.sv
+       rtl/pmd_list_llr.sv dv/tests/unit/pmd_list_llr_tb.sv"``
    * - ``pmd_pack`` (handset, ``DMA 0``), through its test top, 1,474 pins, 10 fakeregfile
        32x46 with macro inputs from latches
      - 59,640 (62,026 placed) and 10 macros
@@ -365,11 +368,10 @@ The table below gives how far each unit has been laid out.
      - Whole
      - ``dv/tests/unit/pmd_lmmse_llr_tb.sv``
    * - ``pmd_list_llr``
-     - Synthesized whole (Synthesis of units). One layout, of the RTL before the scaling
-       was split over two more stages, missed setup: after global routing the slow corner
-       had -19.96 ps worst and -130.7 ps total negative slack, on the path from the chunk
-       counter through the chunk select, the PED difference and the scale multiply. It was
-       stopped in detailed routing. The split RTL has not been laid out yet
+     - Whole. The first layout, of the RTL before the scaling was split over two more
+       stages, missed setup at the slow corner by 19.96 ps after global routing, on the
+       path from the chunk counter through the chunk select, the PED difference and the
+       scale multiply, and was stopped in detailed routing
      - ``dv/tests/unit/pmd_list_llr_tb.sv``
    * - ``pmd_pack``
      - Whole
