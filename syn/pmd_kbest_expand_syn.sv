@@ -1,11 +1,18 @@
 // K-best expander layout wrapper
 
+// The inputs are shifted in from a narrow chain and the outputs are folded onto a few pins
+// (pmd_load_chain_syn and pmd_observe_syn), so the pin count stays the same at the CPE's
+// size. The chain and the fold are not part of the design.
+
 module pmd_kbest_expand_syn
   import pmd_pkg::*;
 #(
     parameter int unsigned NT_MAX = NT_MAX_HS,
+    parameter int unsigned RE_INTERVAL = RE_INTERVAL_HS,
     parameter int unsigned COORD = 0,
-    parameter int unsigned ENGINE_W = $clog2(2 * K_FAST_MAX / RE_INTERVAL_HS),
+    parameter int unsigned LOAD_W = 8,
+    parameter int unsigned OBSERVE_W = 8,
+    localparam int unsigned ENGINE_W = $clog2(2 * K_FAST_MAX / RE_INTERVAL),
     localparam int unsigned DEPTH = 2 * NT_MAX,
     localparam int unsigned LEVEL_W = $clog2(PAM_MAX),
     localparam int unsigned CHILD_W = $clog2(PAM_MAX + 1),
@@ -17,70 +24,89 @@ module pmd_kbest_expand_syn
     input logic clk,
     input logic rst_n,
 
-    // Parent from the level above
-    input logic                              in_start,
-    input logic                              in_valid,
-    input logic [    PED_W-1:0]              in_ped,
-    input logic [PATH_KEPT-1:0][LEVEL_W-1:0] in_path,
+    // Parent handshake from the level above
+    input logic in_start,
+    input logic in_valid,
 
-    // RE settings and tree row of the level
-    input logic        [       ENGINE_W-1:0] re_engine,
-    input logic                              re_slow,
-    input logic                              re_hold,
-    input logic                              re_bypass,
-    input logic        [        CHILD_W-1:0] re_children,
-    input logic                              re_skip,
-    input logic        [            K_W-1:0] re_survivors,
-    input mod_e                              re_modulation,
-    input logic        [    PED_SHIFT_W-1:0] re_ped_shift,
-    input logic signed [         KB_Z_W-1:0] re_z,
-    input logic        [PATH_KEPT*ROW_W-1:0] re_row,
-    input logic signed [         KB_R_W-1:0] re_pivot,
-    input logic        [     PIVOT_SQ_W-1:0] re_pivot_sq,
+    // Load chain
+    input logic [LOAD_W-1:0] load_data,
 
-    // Children to the sorter engines
-    output logic                                    out_start,
-    output logic                                    out_valid,
-    output logic [       ENGINE_W-1:0]              out_engine,
-    output logic                                    out_slow,
-    output logic [        CHILD_W-1:0]              out_children,
-    output logic                                    out_skip,
-    output logic [            K_W-1:0]              out_survivors,
-    output logic [      PATH_KEPT-1:0][LEVEL_W-1:0] out_path,
-    output logic [  PAM_MAX*PED_W-1:0]              out_child_ped,
-    output logic [PAM_MAX*LEVEL_W-1:0]              out_child_level
+    // Child handshake to the sorter engines
+    output logic out_start,
+    output logic out_valid,
+
+    // Folded outputs
+    output logic [OBSERVE_W-1:0] observe
 );
 
-  logic                                       held_start;
-  logic                                       held_valid;
-  logic        [      PED_W-1:0]              held_ped;
-  logic        [  PATH_KEPT-1:0][LEVEL_W-1:0] held_path;
-  logic        [   ENGINE_W-1:0]              held_engine;
-  logic                                       held_slow;
-  logic                                       held_hold;
-  logic                                       held_bypass;
-  logic        [    CHILD_W-1:0]              held_children;
-  logic                                       held_skip;
-  logic        [        K_W-1:0]              held_survivors;
-  mod_e                                       held_modulation;
-  logic        [PED_SHIFT_W-1:0]              held_ped_shift;
-  logic signed [     KB_Z_W-1:0]              held_z;
-  logic signed [      ROW_W-1:0]              held_row          [PATH_KEPT];
-  logic signed [     KB_R_W-1:0]              held_pivot;
-  logic        [ PIVOT_SQ_W-1:0]              held_pivot_sq;
+  // Parent and RE settings, as the level above and the level's settings drive them
+  typedef struct packed {
+    logic [PED_W-1:0]                  ped;
+    logic [PATH_KEPT-1:0][LEVEL_W-1:0] path;
+    logic [ENGINE_W-1:0]               engine;
+    logic                              slow;
+    logic                              hold;
+    logic                              bypass;
+    logic [CHILD_W-1:0]                children;
+    logic                              skip;
+    logic [K_W-1:0]                    survivors;
+    mod_e                              modulation;
+    logic [PED_SHIFT_W-1:0]            ped_shift;
+    logic [KB_Z_W-1:0]                 z;
+    logic [PATH_KEPT-1:0][ROW_W-1:0]   row;
+    logic [KB_R_W-1:0]                 pivot;
+    logic [PIVOT_SQ_W-1:0]             pivot_sq;
+  } loaded_t;
 
-  logic                                       expand_start;
-  logic                                       expand_valid;
-  logic        [   ENGINE_W-1:0]              expand_engine;
-  logic                                       expand_slow;
-  logic        [    CHILD_W-1:0]              expand_children;
-  logic                                       expand_skip;
-  logic        [        K_W-1:0]              expand_survivors;
-  logic        [  PATH_KEPT-1:0][LEVEL_W-1:0] expand_path;
-  logic        [      PED_W-1:0]              expand_child_ped  [  PAM_MAX];
-  logic        [    LEVEL_W-1:0]              expand_child_level[  PAM_MAX];
+  // Children, as the sorter engines take them
+  typedef struct packed {
+    logic [ENGINE_W-1:0]               engine;
+    logic                              slow;
+    logic [CHILD_W-1:0]                children;
+    logic                              skip;
+    logic [K_W-1:0]                    survivors;
+    logic [PATH_KEPT-1:0][LEVEL_W-1:0] path;
+    logic [PAM_MAX-1:0][PED_W-1:0]     child_ped;
+    logic [PAM_MAX-1:0][LEVEL_W-1:0]   child_level;
+  } observed_t;
 
-  // Register the inputs, as the level above and the level's settings drive them
+  logic        [$bits(loaded_t)-1:0]              chain;
+  loaded_t                                        loaded;
+  logic                                           held_start;
+  logic                                           held_valid;
+  logic signed [          ROW_W-1:0]              held_row          [PATH_KEPT];
+  observed_t                                      observed;
+
+  logic                                           expand_start;
+  logic                                           expand_valid;
+  logic        [       ENGINE_W-1:0]              expand_engine;
+  logic                                           expand_slow;
+  logic        [        CHILD_W-1:0]              expand_children;
+  logic                                           expand_skip;
+  logic        [            K_W-1:0]              expand_survivors;
+  logic        [      PATH_KEPT-1:0][LEVEL_W-1:0] expand_path;
+  logic        [          PED_W-1:0]              expand_child_ped  [  PAM_MAX];
+  logic        [        LEVEL_W-1:0]              expand_child_level[  PAM_MAX];
+
+  // Shift the parent and the RE settings in
+  pmd_load_chain_syn #(
+      .WIDTH ($bits(loaded_t)),
+      .LOAD_W(LOAD_W)
+  ) u_load (
+      .clk      (clk),
+      .load_data(load_data),
+      .chain    (chain)
+  );
+
+  assign loaded = loaded_t'(chain);
+
+  always_comb begin
+    for (int d = 0; d < PATH_KEPT; d++) begin
+      held_row[d] = loaded.row[d];
+    end
+  end
+
+  // Register the parent handshake, as the level above drives it
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       held_start <= 1'b0;
@@ -88,23 +114,6 @@ module pmd_kbest_expand_syn
     end else begin
       held_start <= in_start;
       held_valid <= in_valid;
-    end
-    held_ped        <= in_ped;
-    held_path       <= in_path;
-    held_engine     <= re_engine;
-    held_slow       <= re_slow;
-    held_hold       <= re_hold;
-    held_bypass     <= re_bypass;
-    held_children   <= re_children;
-    held_skip       <= re_skip;
-    held_survivors  <= re_survivors;
-    held_modulation <= re_modulation;
-    held_ped_shift  <= re_ped_shift;
-    held_z          <= re_z;
-    held_pivot      <= re_pivot;
-    held_pivot_sq   <= re_pivot_sq;
-    for (int d = 0; d < PATH_KEPT; d++) begin
-      held_row[d] <= re_row[d*ROW_W+:ROW_W];
     end
   end
 
@@ -117,21 +126,21 @@ module pmd_kbest_expand_syn
       .rst_n          (rst_n),
       .in_start       (held_start),
       .in_valid       (held_valid),
-      .in_ped         (held_ped),
-      .in_path        (held_path),
-      .re_engine      (held_engine),
-      .re_slow        (held_slow),
-      .re_hold        (held_hold),
-      .re_bypass      (held_bypass),
-      .re_children    (held_children),
-      .re_skip        (held_skip),
-      .re_survivors   (held_survivors),
-      .re_modulation  (held_modulation),
-      .re_ped_shift   (held_ped_shift),
-      .re_z           (held_z),
+      .in_ped         (loaded.ped),
+      .in_path        (loaded.path),
+      .re_engine      (loaded.engine),
+      .re_slow        (loaded.slow),
+      .re_hold        (loaded.hold),
+      .re_bypass      (loaded.bypass),
+      .re_children    (loaded.children),
+      .re_skip        (loaded.skip),
+      .re_survivors   (loaded.survivors),
+      .re_modulation  (loaded.modulation),
+      .re_ped_shift   (loaded.ped_shift),
+      .re_z           (loaded.z),
       .re_row         (held_row),
-      .re_pivot       (held_pivot),
-      .re_pivot_sq    (held_pivot_sq),
+      .re_pivot       (loaded.pivot),
+      .re_pivot_sq    (loaded.pivot_sq),
       .out_start      (expand_start),
       .out_valid      (expand_valid),
       .out_engine     (expand_engine),
@@ -144,7 +153,7 @@ module pmd_kbest_expand_syn
       .out_child_level(expand_child_level)
   );
 
-  // Register the outputs, as the sorter engines take them
+  // Register the child handshake, as the sorter engines take it
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       out_start <= 1'b0;
@@ -153,16 +162,29 @@ module pmd_kbest_expand_syn
       out_start <= expand_start;
       out_valid <= expand_valid;
     end
-    out_engine    <= expand_engine;
-    out_slow      <= expand_slow;
-    out_children  <= expand_children;
-    out_skip      <= expand_skip;
-    out_survivors <= expand_survivors;
-    out_path      <= expand_path;
+  end
+
+  // Take the children into flops and fold them onto the pins
+  always_comb begin
+    observed.engine    = expand_engine;
+    observed.slow      = expand_slow;
+    observed.children  = expand_children;
+    observed.skip      = expand_skip;
+    observed.survivors = expand_survivors;
+    observed.path      = expand_path;
     for (int child = 0; child < PAM_MAX; child++) begin
-      out_child_ped[child*PED_W+:PED_W]       <= expand_child_ped[child];
-      out_child_level[child*LEVEL_W+:LEVEL_W] <= expand_child_level[child];
+      observed.child_ped[child]   = expand_child_ped[child];
+      observed.child_level[child] = expand_child_level[child];
     end
   end
+
+  pmd_observe_syn #(
+      .WIDTH    ($bits(observed_t)),
+      .OBSERVE_W(OBSERVE_W)
+  ) u_observe (
+      .clk    (clk),
+      .bits   (observed),
+      .observe(observe)
+  );
 
 endmodule
