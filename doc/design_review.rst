@@ -553,3 +553,55 @@ what now covers the rule.
        three spares. A copy whose compare left out the RE stream's beats failed the
        assertion in ``[abort_held_re_buffer_full]`` and ``[abort_held_unissued_reads]``, on
        the RTL before the channel count rule (DMA_CHANNELS_AHEAD).
+
+Capture bound and CPE top-level cases
+-------------------------------------
+
+A code review of the block before the release found the three items below. The first is a
+miss of the specification's fault capture bound and was fixed in the RTL. The other two
+are gaps in the CPE top-level cases and were fixed in the testbench.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - CB1
+     - CPE, 32 groups of 2 RBs, 8 layers, 64-QAM, K=8, singular channel in the last group.
+       The DMA reads a 2-RB group in about 97 cycles while the QRD takes one every 144, so
+       channels queue ahead of the QRD. RANK_DEFICIENT is captured 2,055 cycles after the
+       R handshake of the channel's last beat, above the 2,000-cycle bound (DR10).
+     - high
+     - The DMA reads a group's channel only while fewer than ``DMA_CHANNELS_AHEAD`` (2)
+       channels are on their way to the QRD. The count is the channel packets queued or
+       being sent in its channel stream plus ``channels_held`` from ingest (microarchitecture
+       document, CPE DMA read side). A channel then waits at most about two QRD intervals.
+       The RE rate of every throughput case is unchanged.
+     - ``test_top_cpe[fault_capture_rank_deficient_2rb]`` (1,803 cycles at read latency 8),
+       ``[fault_capture_rank_deficient]``, ``[throughput_lmmse]``,
+       ``[throughput_kbest8]``, ``[throughput_kbest16]``, ``test_dma_read``,
+       ``a_channel_turn`` in ``pmd_dma_read_burst_checker``
+   * - CB2
+     - CPE top: since the list LLR unit gained two stages, the K-best outputs reach the
+       packer two cycles later against the LMMSE outputs, and no CPE case has both
+       detectors write the reorder buffer in one cycle, the packer's hardest concurrency
+       case. The cover point ``c_both_detectors_write`` had been moved to open.
+     - medium
+     - A case whose first two groups are a K-best and an LMMSE group 2 modulo 8 cycles
+       apart at the RE issue, so that their outputs meet. The point is required again in
+       ``pmd_top_cpe_tb``.
+     - ``test_top_cpe[both_detectors_write]`` (21 cycles in which both write, LLRs and
+       status equal to the model), ``make coverage``
+   * - CB3
+     - No CPE case uses the 3 spare REs of the channel read hold, so a copy of the DMA
+       with no spare passes every case (HR1).
+     - medium
+     - A case that stalls the RE path, sizes its second job so that its last channel waits
+       at the threshold with stream beats in flight and no RE read out, and checks the
+       threshold from the DMA's own signals.
+     - ``test_top_cpe[re_room_threshold_in_flight]``. Deliberate test bug on a scratch
+       copy: with a spare of 0 ``a_re_payload_room`` fails it (HR1)
