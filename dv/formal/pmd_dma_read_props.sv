@@ -195,6 +195,16 @@ module pmd_dma_read_props
   a_lemma_plan :
   assert property (@(posedge clk) !rst_n || plan_ok);
 
+  // Tie the checker's channel packet count to the channel stream's queue and output
+  logic packets_ok;
+
+  assign packets_ok = 32'(u_read.u_ch_stream.queue_count) <= DMA_PACKETS_QUEUED &&
+      u_read.u_dma_read_burst_checker.ch_queued == DMA_PACKETS_W'(u_read.u_ch_stream.queue_count) &&
+      u_read.u_dma_read_burst_checker.ch_sending == (u_read.u_ch_stream.state != 2'd0);
+
+  a_lemma_packets :
+  assert property (@(posedge clk) !rst_n || packets_ok);
+
   c_abort_in_packet :
   cover property (@(posedge clk) rst_n && u_read.cut && u_read.u_re_stream.state == 2'd2);
 

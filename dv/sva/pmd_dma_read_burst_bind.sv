@@ -20,5 +20,14 @@ bind pmd_dma_read pmd_dma_read_burst_checker u_dma_read_burst_checker (
     .re_packet_full  (re_control.packet_full),
     .cut             (cut),
     .ch_drained      (ch_control.drained),
-    .re_drained      (re_control.drained)
+    .re_drained      (re_control.drained),
+    .ch_tvalid       (ch.tvalid),
+    .ch_tready       (ch.tready),
+    .ch_tlast        (ch.tlast),
+    .ch_packets      (ch_control.packets),
+    .channels_held   (flush.channels_held),
+    .channel_due     (plan_state == PLAN_ISSUE && !to_re && packet_first),
+    .channel_room    (channel_room),
+    .burst_room      (room_ok),
+    .abort_current   (abort_current)
 );

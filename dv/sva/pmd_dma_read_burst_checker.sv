@@ -22,7 +22,16 @@ module pmd_dma_read_burst_checker
     input logic                          re_packet_full,
     input logic                          cut,
     input logic                          ch_drained,
-    input logic                          re_drained
+    input logic                          re_drained,
+    input logic                          ch_tvalid,
+    input logic                          ch_tready,
+    input logic                          ch_tlast,
+    input logic [     DMA_PACKETS_W-1:0] ch_packets,
+    input logic [   CHANNELS_HELD_W-1:0] channels_held,
+    input logic                          channel_due,
+    input logic                          channel_room,
+    input logic                          burst_room,
+    input logic                          abort_current
 );
 
   localparam int unsigned QUEUE_DEPTH = 16;
@@ -33,39 +42,49 @@ module pmd_dma_read_burst_checker
     logic [DMA_BURST_W-1:0] beats;
   } burst_t;
 
-  logic                     reset_seen;
-  logic                     checking;
+  logic                       reset_seen;
+  logic                       checking;
 
   // Bursts in issue order, from buffer reservation to their last beat
-  burst_t                   queue               [QUEUE_DEPTH];
-  logic   [    QUEUE_W-1:0] queue_head;
-  logic   [    QUEUE_W-1:0] queue_requested;
-  logic   [    QUEUE_W-1:0] queue_tail;
-  logic   [      QUEUE_W:0] issued_count;
-  logic   [      QUEUE_W:0] requested_count;
-  logic   [DMA_BURST_W-1:0] head_beat;
-  logic                     reserve;
-  logic                     ar_take;
-  logic                     beat_take;
-  logic                     burst_end;
-  burst_t                   head;
-  logic   [DMA_BURST_W-1:0] next_request_beats;
+  burst_t                     queue               [QUEUE_DEPTH];
+  logic   [      QUEUE_W-1:0] queue_head;
+  logic   [      QUEUE_W-1:0] queue_requested;
+  logic   [      QUEUE_W-1:0] queue_tail;
+  logic   [        QUEUE_W:0] issued_count;
+  logic   [        QUEUE_W:0] requested_count;
+  logic   [  DMA_BURST_W-1:0] head_beat;
+  logic                       reserve;
+  logic                       ar_take;
+  logic                       beat_take;
+  logic                       burst_end;
+  burst_t                     head;
+  logic   [  DMA_BURST_W-1:0] next_request_beats;
 
   // Abort drain as of the last cycle
-  logic                     cut_before;
-  logic                     settled_before;
+  logic                       cut_before;
+  logic                       settled_before;
 
   // Check expressions, one per property
-  logic                     reserve_one_ok;
-  logic                     request_ok;
-  logic                     route_ok;
-  logic                     issued_ok;
-  logic                     requested_ok;
-  logic                     room_ok;
-  logic                     packet_ok;
-  logic                     cut_ok;
-  logic                     release_ok;
-  logic                     release_progress_ok;
+  logic                       reserve_one_ok;
+  logic                       request_ok;
+  logic                       route_ok;
+  logic                       issued_ok;
+  logic                       requested_ok;
+  logic                       room_ok;
+  logic                       packet_ok;
+  logic                       cut_ok;
+  logic                       release_ok;
+  logic                       release_progress_ok;
+  logic                       packets_ok;
+  logic                       channel_count_ok;
+
+  // Channel packets queued or being sent, and channels held by ingest
+  logic   [DMA_PACKETS_W-1:0] ch_queued;
+  logic                       ch_sending;
+  logic                       ch_start;
+  logic                       ch_end;
+  logic                       channels_ahead_full;
+  logic                       issue_open;
 
   // Check only once a reset has been seen, since flops start random in simulation
   initial reset_seen = 1'b0;
@@ -109,6 +128,21 @@ module pmd_dma_read_burst_checker
     end
   end
 
+  // Count channel packets from their first burst to their tlast. A packet leaves the
+  // queue when the stream is free, and a cut empties the queue.
+  assign ch_end   = ch_tvalid && ch_tready && ch_tlast;
+  assign ch_start = (!ch_sending || ch_end) && ch_queued != '0 && !cut;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ch_queued  <= '0;
+      ch_sending <= 1'b0;
+    end else begin
+      ch_queued  <= cut ? '0 : ch_queued + DMA_PACKETS_W'(ch_packet_valid) - DMA_PACKETS_W'(ch_start);
+      ch_sending <= ch_start || (ch_sending && !ch_end);
+    end
+  end
+
   always_ff @(posedge clk) begin
     cut_before     <= rst_n && cut;
     settled_before <= ch_drained && re_drained && issued_count == '0;
@@ -131,6 +165,14 @@ module pmd_dma_read_burst_checker
   assign cut_ok = !(cut && reserve);
   assign release_ok = !(cut_before && !cut) || settled_before;
   assign release_progress_ok = !(cut_before && settled_before) || !cut;
+
+  assign packets_ok = 32'(ch_packets) == 32'(ch_queued) + 32'(ch_sending);
+  assign channels_ahead_full = 32'(ch_packets) + 32'(channels_held) >= DMA_CHANNELS_AHEAD;
+  assign channel_count_ok = !(ch_packet_valid && channels_ahead_full);
+
+  // Every issue condition of a channel packet's first burst but the count and the RE room
+  assign issue_open = burst_room && (!ar_valid || ar_ready) && !abort_current &&
+      32'(issued_count) != DMA_READS_OUTSTANDING && !ch_packet_full;
 
   // One stream reserves per burst
   a_reserve_one :
@@ -185,7 +227,31 @@ module pmd_dma_read_burst_checker
   assert property (@(posedge clk) !checking || release_progress_ok)
   else $error("abort drain held after it settled");
 
+  // The stream counts its channel packets queued or being sent
+  a_channel_packets :
+  assert property (@(posedge clk) !checking || packets_ok)
+  else
+    $error(
+        "stream counts %0d channel packets, %0d queued and %0d being sent",
+        ch_packets,
+        ch_queued,
+        ch_sending
+    );
+
+  // A channel packet starts only while fewer than DMA_CHANNELS_AHEAD channels are ahead
+  a_channel_count :
+  assert property (@(posedge clk) !checking || channel_count_ok)
+  else
+    $error(
+        "channel packet started with %0d packets and %0d channels held", ch_packets, channels_held
+    );
+
   c_reads_full :
   cover property (@(posedge clk) checking && 32'(requested_count) == DMA_READS_OUTSTANDING);
+
+  // A channel read that only the count holds
+  c_channel_count_hold :
+  cover property (@(posedge clk)
+      checking && channel_due && channel_room && issue_open && channels_ahead_full);
 
 endmodule

@@ -74,6 +74,9 @@ RE_BUFFER_RES = 512
 RE_ROOM_SPARE = 3
 RE_BEATS = NR * SAMPLE_BYTES // BEAT_BYTES
 SLOTS = 4
+CH_BUFFER_BEATS = 32
+READS_OUTSTANDING = 8
+CHANNELS_AHEAD = 2
 
 
 def _chunks(data, size):
@@ -886,6 +889,258 @@ async def channel_paced(dut):
     assert not bench.faults, bench.faults
 
 
+def _burst_plan(job):
+    """Bursts of a job in issue order: at most 16 beats, within the packet and the 4 KB page."""
+    plan = []
+    for group in range(job.groups):
+        for kind in (CHANNEL, RE):
+            address = job.address(kind, group)
+            left = job.size(kind) // BEAT_BYTES
+            first = True
+            while left:
+                beats = min(BURST_MAX, left, (PAGE_BYTES - address % PAGE_BYTES) // BEAT_BYTES)
+                plan.append({"kind": kind, "group": group, "first": first, "addr": address,
+                             "beats": beats})
+                address += beats * BEAT_BYTES
+                left -= beats
+                first = False
+    return plan
+
+
+class CountLog:
+    """Per-cycle record of channels_held, the AR channel and the channel sink.
+
+    Cycle n is the bench step at falling edge n. An input driven there is sampled at the
+    next rising edge, and an output seen there was set at the rising edge before it.
+    """
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.held = {}
+        self.offers = {}
+        self.ends = {}
+        self.payload = {}
+        self.ar_stalls = []
+
+    async def tick(self):
+        bench = self.bench
+        dut = bench.dut
+        sink = bench.sinks[CHANNEL]
+        held = bench.channels_held
+        packets = len(sink.packets)
+        await bench.step()
+        n = bench.cycle
+        self.held[n] = held
+        self.ends[n] = len(sink.packets) - packets
+        self.payload[n] = sum(len(p["payload"]) for p in sink.packets) + max(len(sink.beats) - 1, 0)
+
+        # Every address is taken in the cycle it is offered, so one cycle is one burst
+        if int(dut.m_axi_arvalid.value):
+            if not int(dut.m_axi_arready.value):
+                self.ar_stalls.append(n)
+            self.offers[n] = (int(dut.m_axi_arid.value), int(dut.m_axi_araddr.value),
+                              int(dut.m_axi_arlen.value) + 1)
+
+    async def run(self, cycles):
+        for _ in range(cycles):
+            await self.tick()
+
+    def offered(self, address):
+        return [n for n, (_, addr, _) in self.offers.items() if addr == address]
+
+
+def _check_channel_count(log, job, start_cycle):
+    """Check every burst of job against the channel count rule, from the log.
+
+    The count is rebuilt from the bench's own records: a channel packet counts from the
+    cycle after its first burst's decision, which is the cycle its address is offered,
+    until the cycle after its tlast handshake. A burst offered in cycle c was decided in
+    cycle c - 1, because the engine registers its address.
+    """
+    bench = log.bench
+    dut = bench.dut
+    assert not log.ar_stalls, f"arready low at cycles {log.ar_stalls[:4]}"
+    plan = _burst_plan(job)
+    offers = sorted(log.offers.items())
+    assert [(rid, addr, beats) for _, (rid, addr, beats) in offers] == \
+        [(ID_DATA, burst["addr"], burst["beats"]) for burst in plan], "bursts differ from the plan"
+    first, last = min(log.held), max(log.held)
+    for burst, (cycle, _) in zip(plan, offers):
+        burst["decided"] = cycle - 1
+
+    # Running totals by cycle
+    firsts, ends, ch_beats, data_offers, data_lasts = {}, {}, {}, {}, {}
+    offered_first = {b["decided"] + 1 for b in plan if b["kind"] == CHANNEL and b["first"]}
+    ch_offers = {b["decided"] + 1: b["beats"] for b in plan if b["kind"] == CHANNEL}
+    lasts = [c for c, rid, is_last in bench.r_beats if rid == ID_DATA and is_last]
+    totals = [0, 0, 0, 0, 0]
+    for n in range(first, last + 1):
+        totals[0] += n in offered_first
+        totals[1] += log.ends[n]
+        totals[2] += ch_offers.get(n, 0)
+        totals[3] += n in log.offers
+        totals[4] += lasts.count(n)
+        firsts[n], ends[n], ch_beats[n], data_offers[n], data_lasts[n] = totals
+
+    def packets(n):
+        return firsts[n] - ends.get(n - 1, 0)
+
+    def total(n):
+        return log.held[n] + packets(n)
+
+    def ready(n, beats):
+        in_flight = data_offers[n] - data_lasts.get(n - 2, 0)
+        room = CH_BUFFER_BEATS - (ch_beats[n] - log.payload.get(n - 1, 0) // 2)
+        return in_flight < READS_OUTSTANDING and room >= beats
+
+    # No channel packet starts at or above the limit, and each starts in the first cycle
+    # below it once nothing else holds it
+    late, early, exact, held_cycles = [], [], [], 0
+    previous = None
+    for burst in plan:
+        decided = burst["decided"]
+        if burst["kind"] == CHANNEL and burst["first"]:
+            if total(decided) >= CHANNELS_AHEAD:
+                early.append((burst["group"], decided, log.held[decided], packets(decided)))
+
+            # A burst is sized in the cycle after the previous issue and issued at the
+            # earliest in the next. One cycle more is left as margin.
+            window = start_cycle + 4 if previous is None else previous["decided"] + 3
+            ready_from = next((n for n in range(window, decided + 1) if ready(n, burst["beats"])),
+                              None)
+            if ready_from is not None:
+                expected = next((n for n in range(ready_from, decided + 1)
+                                 if total(n) < CHANNELS_AHEAD), None)
+                if expected is not None and expected != decided:
+                    late.append((burst["group"], expected, decided))
+                elif expected is not None and expected > ready_from:
+                    held_cycles += expected - ready_from
+                    exact.append((burst["group"], ready_from, decided))
+        previous = burst
+    assert not early, f"channel packets started at the limit (group, cycle, held, packets): {early}"
+    assert not late, f"channel packets started late (group, expected, decided): {late}"
+
+    # RE bursts and a split channel packet's second burst go at or above the limit
+    re_over = [b for b in plan if b["kind"] == RE and total(b["decided"]) >= CHANNELS_AHEAD]
+    later_over = [b for b in plan
+                  if b["kind"] == CHANNEL and not b["first"] and total(b["decided"]) >= CHANNELS_AHEAD]
+    dut._log.info("channel_count: %d channel packets held by the count alone for %d cycles, "
+                  "each started in the first cycle below the limit: %s", len(exact), held_cycles,
+                  [(group, decided) for group, _, decided in exact])
+    dut._log.info("channel_count: %d RE bursts and %d later channel bursts issued at or above "
+                  "the limit", len(re_over), len(later_over))
+    assert len(exact) >= 4, f"only {len(exact)} channel packets were held by the count alone"
+    assert re_over, "no RE burst was issued at or above the limit"
+    assert later_over, "no later channel burst was issued at or above the limit"
+
+
+@cocotb.test()
+async def channel_count(dut):
+    """A channel packet's first burst waits while the channel packets queued or sent plus
+    channels_held reach 2, and goes in the first cycle below that. RE bursts and the later
+    bursts of a channel packet split at a 4 KB page do not wait."""
+    bench = _bench(dut, latency=12, seed_offset=11)
+    log = CountLog(bench)
+    channel = bench.sinks[CHANNEL]
+    bench.channels_held = 2
+    await bench.start()
+    channel.ready_probability = 0.0
+
+    # Group 2's channel packet crosses a 4 KB page, 8 beats on each side
+    job = bench.pool.job(layers=8, rbs=2, groups=6, channel_offset=PAGE_BYTES - 640, re_offset=0)
+    plan = _burst_plan(job)
+    assert [b["beats"] for b in plan if b["kind"] == CHANNEL and b["group"] == 2] == [8, 8]
+
+    def requested(kind, group):
+        return [n for b in plan if b["kind"] == kind and b["group"] == group
+                for n in log.offered(b["addr"])]
+
+    # Two groups held ahead of the QRD: nothing is read
+    bench.job_pulse = job
+    await log.tick()
+    start_cycle = bench.cycle
+    await log.run(120)
+    assert not log.offers, "a burst was read with channels_held at 2"
+    dut._log.info("channel_count: channels_held 2, no read in 120 cycles")
+
+    # One held: group 0 is read, and group 1 waits behind its unsent packet
+    bench.channels_held = 1
+    await log.run(150)
+    assert len(requested(CHANNEL, 0)) == 1 and len(requested(RE, 0)) == 3, "group 0 not read"
+    assert not requested(CHANNEL, 1), "group 1 read with one packet and one channel held"
+    dut._log.info("channel_count: channels_held 1, group 0 read, group 1 held")
+
+    # None held: group 1 is read, and group 2 waits behind two packets
+    bench.channels_held = 0
+    await log.run(150)
+    assert requested(CHANNEL, 1) and len(requested(RE, 1)) == 3, "group 1 not read"
+    assert not requested(CHANNEL, 2), "group 2 read with two packets unsent"
+    dut._log.info("channel_count: channels_held 0, group 1 read, group 2 held")
+
+    # Send group 0's packet only: group 2 is read whole, its second burst at the limit
+    channel.ready_probability = 1.0
+    while not channel.packets:
+        await log.tick()
+    channel.ready_probability = 0.0
+    await log.run(150)
+    assert len(requested(CHANNEL, 2)) == 2 and len(requested(RE, 2)) == 3, "group 2 not read"
+    assert not requested(CHANNEL, 3), "group 3 read with two packets unsent"
+    dut._log.info("channel_count: group 0 sent, group 2 read in two bursts, group 3 held")
+
+    # Three held and every packet sent: group 3 waits with the buffer empty
+    bench.channels_held = 3
+    channel.ready_probability = 1.0
+    await log.run(200)
+    assert len(channel.packets) == 3, "channel packets of groups 1 and 2 not sent"
+    assert not requested(CHANNEL, 3), "group 3 read with channels_held at 3"
+    dut._log.info("channel_count: channels_held 3, group 3 held with nothing queued")
+
+    # One held, then none, to the end of the job
+    bench.channels_held = 1
+    await log.run(150)
+    assert requested(CHANNEL, 3), "group 3 not read"
+    bench.channels_held = 0
+    limit = bench.cycle + 3000
+    while len(bench.sinks[RE].packets) < job.groups or len(channel.packets) < job.groups:
+        await log.tick()
+        assert bench.cycle < limit, "job not finished"
+    await log.run(20)
+
+    _check_channel_count(log, job, start_cycle)
+    bench.check_packets([job])
+
+    # Abort a job whose first channel waits on the count: nothing of it is read, and the
+    # next job runs once channels_held falls
+    counts = {kind: len(bench.sinks[kind].packets) for kind in (CHANNEL, RE)}
+    requests = len(bench.slave.requests)
+    aborted = bench.pool.job(layers=4, rbs=3, groups=2)
+    after = bench.pool.job(layers=2, rbs=2, groups=3)
+    bench.channels_held = 2
+    bench.job_pulse = aborted
+    await log.run(60)
+    bench.abort_pulse = aborted.slot
+    await bench.step()
+    abort_cycle = bench.cycle
+    await bench.step()
+    assert bench.flush_busy[abort_cycle + 1], "no drain after the abort"
+    await bench.run_until(lambda: not int(dut.flush_busy.value), 50, "drain after the abort")
+    bench.job_pulse = after
+    await bench.step()
+    for _ in range(100):
+        await bench.step()
+    assert len(bench.slave.requests) == requests, "the next job read with channels_held at 2"
+    bench.channels_held = 1
+    await bench.run_until(lambda: all(len(bench.sinks[k].packets) == counts[k] + after.groups
+                                      for k in counts), 3000, "job after the abort")
+    stray = [r for r in bench.slave.requests[requests:]
+             if any(lo <= r["addr"] < hi for lo, hi in aborted.ranges())]
+    assert not stray, f"reads of the aborted job: {stray[:2]}"
+    bench.check_packets([after], counts)
+    dut._log.info("channel_count: job aborted while its channel waited, next job read after it")
+    bench.check_protocol()
+    assert not bench.faults, bench.faults
+
+
 @cocotb.test()
 async def page_splits(dut):
     """Buffers that start just below a 4 KB boundary split their bursts there."""
@@ -1147,7 +1402,7 @@ async def reset_mid_traffic(dut):
 
 TESTCASES = ["ring_fetch", "ring_read_error", "fault_merge", "group_reads", "read_errors",
              "page_splits", "sustained_rate", "abort_mid_job", "reset_mid_traffic",
-             "ring_busy", "ring_head_clear", "channel_paced"]
+             "ring_busy", "ring_head_clear", "channel_paced", "channel_count"]
 
 
 @pytest.mark.parametrize("testcase", TESTCASES)
