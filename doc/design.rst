@@ -56,8 +56,10 @@ Port             Interface            Use
                                       and group index zero in the handset)
 ``job``          ``pmd_job_if``       Job start and abort, seen by the DMA as a monitor
 ``flush``        ``pmd_flush_if``     ``busy`` while the DMA drains an aborted job (tied
-                                      low in the handset), and ``re_room``, the free
-                                      slots of the RE buffer (unused in the handset)
+                                      low in the handset), and from ingest ``re_room``,
+                                      the free slots of the RE buffer, and
+                                      ``channels_held``, the groups held ahead of the
+                                      QRD (both unused in the handset)
 ``group_status`` ``pmd_status_if``    One pulse per status beat that leaves the packer
 ``retired``      ``pmd_status_if``    One pulse per group whose status has left the block
 ``ring``         ``pmd_ring_if``      Ring registers and the ring descriptor submit
@@ -910,6 +912,17 @@ buffer for the previous group's REs and in ingest for its own, about 1,250 cycle
 the QRD takes it, and with the QRD's own 1,540 cycles RANK_DEFICIENT misses the 2,000-cycle
 capture bound. The hold costs no throughput, because it waits only while the RE buffer is
 nearly full, which it is only when the RE path is the slower side.
+
+The first burst of a channel packet is also held while two or more channels are on their
+way to the QRD (``DMA_CHANNELS_AHEAD`` in ``pmd_pkg``). The count adds the channel packets
+that the channel stream has queued or is sending (``packets`` on ``pmd_dma_stream_if``) to
+``channels_held`` on ``pmd_flush_if``, which ingest registers as one for its open group,
+one for a group at the normalizer and one for a QRD offer that waits. The later bursts of
+a packet and all RE bursts are not held by the count, and a packet once started is read
+whole. A channel whose packet is still being sent into an open group counts twice, which
+only delays the next read. Every counted channel leaves the count through ingest, the
+normalizer and the QRD without waiting for a later read, which keeps the count free of
+deadlock.
 
 Each buffer beat gives two stream beats, the low half first. The registered output of the
 buffer RAM holds the beat being sent, and the next RAM read is issued with the handshake of

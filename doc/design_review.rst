@@ -511,6 +511,12 @@ change was reviewed from its diff and the RTL of ``pmd_dma_read``, ``pmd_dma_str
 through by hand. The review found no failing case, so the row gives what was worked and
 what now covers the rule.
 
+A later change also holds a channel packet's first burst while two channels are on their
+way to the QRD (CPE DMA read side in the microarchitecture document). It was reviewed from
+its diff and the RTL of ``pmd_dma_read``, ``pmd_dma_stream``, ``pmd_ingest`` and
+``pmd_normalize``, the cases of HR2 were worked through by hand, and the runs that the row
+names were made for it.
+
 .. list-table::
    :header-rows: 1
    :widths: 6 34 8 30 22
@@ -549,3 +555,54 @@ what now covers the rule.
        ``[abort_held_unissued_reads]``. With a spare of 0 it does not fail in these two cases
        or in ``[fault_capture_rank_deficient]``, so no top-level case reaches the threshold
        with stream beats in flight and no RE read out (README, Known issues).
+   * - HR2
+     - None found. A channel packet's first burst waits while the channel stream's packets
+       queued or being sent plus ``channels_held``, a cycle old, are 2 or more. The worked
+       cases were the sum at exactly 2 (2 + 0, 1 + 1 and 0 + 2), an abort while a channel
+       waits on the count, a reset in mid-traffic, a job of one group, the next job's first
+       channel behind a job's last group, MALFORMED and BUS_ERROR groups, stray packets and
+       deadlock. A group counts from its first burst's issue until the QRD takes its offer
+       with no cycle uncounted. ``channels_held`` shows the open group one cycle after
+       ingest takes the header, and ingest's two-beat input buffer takes the last of the
+       four or more payload beats three cycles after it at the earliest. The close and the
+       offer each hand the group on at one edge. A packet still being sent into its open
+       group counts twice, which only delays the next read. An abort leaves the waiting
+       channel unread and empties the stream's queue, and ingest lets a group at the
+       normalizer through, so the next job's first channel waits at most until the QRD
+       takes one of the groups still ahead of it. A reset clears the stream's
+       count and ``channels_held`` with the rest of the DMA and ingest, which share it.
+       When a job's last group closes, which for a job of one group is its only group,
+       ingest starts the next job with at most the normalizer's group and one offer
+       counted, and that job's first channel waits until the QRD takes the offer. MALFORMED
+       and BUS_ERROR groups count while open and at the normalizer until they get a
+       context, never as an offer, and a packet that ingest drops counts until its last
+       beat, which is dropped without waiting. The DMA sends only the running job's
+       packets in group order, and a stray packet would count only until ingest drops it
+       with no group open. No deadlock is possible, because the count holds only a first
+       channel burst. Every counted channel has that burst issued, its later bursts and its
+       group's RE bursts are not held by the count, and it moves through the stream,
+       ingest, the normalizer and the offer on its own group's RE packet, the normalizer's
+       bank, a free context and the QRD's ready, none of which waits for a later group's
+       read.
+     - none
+     - None needed in the design. The context case of the ``abort_held`` tests needs new
+       stimulus, as the last column gives.
+     - ``test_dma_read`` channel_count checks each first channel burst cycle by cycle
+       against the count that the testbench rebuilds from the AR channel, the channel sink
+       and ``channels_held``, with sums of 2 and 3, RE bursts and the second burst of a
+       channel packet split at a 4 KB page issued at the limit, and a job aborted while its
+       first channel waits. ``a_channel_count`` and ``a_channel_packets`` in
+       ``pmd_dma_read_burst_checker`` are proved with ``channels_held`` free (``make
+       formal-task/pmd_dma_read.prove``) and run in every simulation of the read side. As
+       deliberate test bugs in a scratch copy, a channel read without the count fails
+       ``a_channel_count`` in channel_count and in the proof, and a stream count that
+       drops a packet a cycle early fails ``a_channel_packets`` in both and the testbench's
+       cycle check. With the checkers bound, ``test_top_cpe`` read_errors (BUS_ERROR
+       groups), ring_wrap_size_1 (jobs of one group back to back), reset_mid_traffic,
+       abort_flush_between_groups, abort_held_re_buffer_full, abort_held_unissued_reads,
+       fault_capture_rank_deficient_2rb and the three throughput cases passed at their
+       default seed. ``test_top_cpe[abort_held_context_wait]`` passes at its default seed
+       before this change and fails after it, at its own check that the RE stream is held
+       inside a begun packet of the job at the abort, because neither stream is held
+       there. That is a test that no longer reaches its point, not a fault of the design.
+       MALFORMED groups and stray packets were worked by hand only.

@@ -348,7 +348,10 @@ Test                    Stimulus and checks
                         abort in mid-job with the flush held until the job's input is
                         complete, reset in mid-traffic, fault merge order, channel reads
                         held until the RE buffer room covers the group and the RE beats
-                        held, and issued at exactly that room
+                        held, and issued at exactly that room, channel reads held while
+                        the channel packets and ``channels_held`` reach 2 and issued in
+                        the first cycle below, with RE bursts and the second burst of a
+                        split channel packet going on, and an abort while a channel waits
 ``test_dma_write``      CPE write engine against a small AXI write slave: LLR layout and
                         padding for every modulation and layer count, large group indices,
                         4 KB splits, held responses, SLVERR on LLR bursts and status blocks,
@@ -808,7 +811,12 @@ Proof                    Unit and sizes             Depth Properties
                                                           packet is queued only with room. The drain
                                                           ends only once both streams are empty and
                                                           every read was answered, and then in the
-                                                          next cycle. The AXI read address rules below
+                                                          next cycle. The channel stream's count of
+                                                          packets queued or sent matches the
+                                                          checker's own, and a channel packet starts
+                                                          only while that count plus
+                                                          ``channels_held`` (free) is below 2. The
+                                                          AXI read address rules below
 ``pmd_dma_stream.sby``   ``pmd_dma_stream``, RE (64 8     Every packet offered to ingest has a header
                          beats, packets up to 96)         of its stream's type, exactly the header's
                          and channel (32 beats,           count of payload beats and ``tlast`` on the
