@@ -511,6 +511,12 @@ change was reviewed from its diff and the RTL of ``pmd_dma_read``, ``pmd_dma_str
 through by hand. The review found no failing case, so the row gives what was worked and
 what now covers the rule.
 
+A later change also holds a channel packet's first burst while two channels are on their
+way to the QRD (CPE DMA read side in the microarchitecture document). It was reviewed from
+its diff and the RTL of ``pmd_dma_read``, ``pmd_dma_stream``, ``pmd_ingest`` and
+``pmd_normalize``, the cases of HR2 were worked through by hand, and the runs that the row
+names were made for it.
+
 .. list-table::
    :header-rows: 1
    :widths: 6 34 8 30 22
@@ -553,6 +559,58 @@ what now covers the rule.
        three spares. A copy whose compare left out the RE stream's beats failed the
        assertion in ``[abort_held_re_buffer_full]`` and ``[abort_held_unissued_reads]``, on
        the RTL before the channel count rule (DMA_CHANNELS_AHEAD).
+   * - HR2
+     - None found. A channel packet's first burst waits while the channel stream's packets
+       queued or being sent plus ``channels_held``, a cycle old, are 2 or more. The worked
+       cases were the sum at exactly 2 (2 + 0, 1 + 1 and 0 + 2), an abort while a channel
+       waits on the count, a reset in mid-traffic, a job of one group, the next job's first
+       channel behind a job's last group, MALFORMED and BUS_ERROR groups, stray packets and
+       deadlock. A group counts from its first burst's issue until the QRD takes its offer
+       with no cycle uncounted. ``channels_held`` shows the open group one cycle after
+       ingest takes the header, and ingest's two-beat input buffer takes the last of the
+       four or more payload beats three cycles after it at the earliest. The close and the
+       offer each hand the group on at one edge. A packet still being sent into its open
+       group counts twice, which only delays the next read. An abort leaves the waiting
+       channel unread and empties the stream's queue, and ingest lets a group at the
+       normalizer through, so the next job's first channel waits at most until the QRD
+       takes one of the groups still ahead of it. A reset clears the stream's
+       count and ``channels_held`` with the rest of the DMA and ingest, which share it.
+       When a job's last group closes, which for a job of one group is its only group,
+       ingest starts the next job with at most the normalizer's group and one offer
+       counted, and that job's first channel waits until the QRD takes the offer. MALFORMED
+       and BUS_ERROR groups count while open and at the normalizer until they get a
+       context, never as an offer, and a packet that ingest drops counts until its last
+       beat, which is dropped without waiting. The DMA sends only the running job's
+       packets in group order, and a stray packet would count only until ingest drops it
+       with no group open. No deadlock is possible, because the count holds only a first
+       channel burst. Every counted channel has that burst issued, its later bursts and its
+       group's RE bursts are not held by the count, and it moves through the stream,
+       ingest, the normalizer and the offer on its own group's RE packet, the normalizer's
+       bank, a free context and the QRD's ready, none of which waits for a later group's
+       read.
+     - none
+     - None needed in the design. The context case of the ``abort_held`` tests now
+       expects what the count makes, as the last column gives.
+     - ``test_dma_read`` channel_count checks each first channel burst cycle by cycle
+       against the count that the testbench rebuilds from the AR channel, the channel sink
+       and ``channels_held``, with sums of 2 and 3, RE bursts and the second burst of a
+       channel packet split at a 4 KB page issued at the limit, and a job aborted while its
+       first channel waits. ``a_channel_count`` and ``a_channel_packets`` in
+       ``pmd_dma_read_burst_checker`` are proved with ``channels_held`` free (``make
+       formal-task/pmd_dma_read.prove``) and run in every simulation of the read side. As
+       deliberate test bugs in a scratch copy, a channel read without the count fails
+       ``a_channel_count`` in channel_count and in the proof, and a stream count that
+       drops a packet a cycle early fails ``a_channel_packets`` in both and the testbench's
+       cycle check. With the checkers bound, ``test_top_cpe`` read_errors (BUS_ERROR
+       groups), ring_wrap_size_1 (jobs of one group back to back), reset_mid_traffic,
+       abort_flush_between_groups, abort_held_re_buffer_full, abort_held_unissued_reads,
+       fault_capture_rank_deficient_2rb and the three throughput cases passed at their
+       default seed. ``test_top_cpe[abort_held_context_wait]`` failed after this change at
+       its own check that the RE stream is held inside a begun packet at the abort,
+       because the group that waits for a context has been read whole and holds the count.
+       The case now checks, as the two RE buffer cases do, that the job stops between
+       groups with the next channel not read, and that all 32 contexts are held. MALFORMED
+       groups and stray packets were worked by hand only.
 
 Capture bound and CPE top-level cases
 -------------------------------------
@@ -584,7 +642,7 @@ are gaps in the CPE top-level cases and were fixed in the testbench.
      - ``test_top_cpe[fault_capture_rank_deficient_2rb]`` (1,803 cycles at read latency 8),
        ``[fault_capture_rank_deficient]``, ``[throughput_lmmse]``,
        ``[throughput_kbest8]``, ``[throughput_kbest16]``, ``test_dma_read``,
-       ``a_channel_turn`` in ``pmd_dma_read_burst_checker``
+       ``a_channel_count`` in ``pmd_dma_read_burst_checker``
    * - CB2
      - CPE top: since the list LLR unit gained two stages, the K-best outputs reach the
        packer two cycles later against the LMMSE outputs, and no CPE case has both
