@@ -412,8 +412,10 @@ except the QRD row store, which has the CPE's size. The wrapper itself comes las
      - ``rtl/pmd_grp_info_if.sv rtl/pmd_kbest_gate.sv rtl/pmd_clock_gate.sv
        syn/pmd_gate_domain_syn.sv``
    * - ``syn/pmd_qrd_level_syn.sv``
-     - First tree level of a QRD column step, two pairs on one CORDIC lane
-     - ``rtl/pmd_cordic.sv rtl/pmd_qrd_level.sv``
+     - A tree level of a QRD column step, its rows shifted in and its outputs folded
+       (``SYNTH_PARAMS="NR 8 NT_MAX 8"`` for the CPE)
+     - ``rtl/pmd_cordic.sv rtl/pmd_qrd_level.sv syn/pmd_load_chain_syn.sv
+       syn/pmd_observe_syn.sv``
    * - ``syn/pmd_ram_1r1w_syn.sv``
      - A ``pmd_ram_1r1w`` of ``DEPTH`` x ``WIDTH`` written and read from flops: the row
        store of a QRD column step (``SYNTH_PARAMS="DEPTH 32 WIDTH 579"``) and the K-best
@@ -429,8 +431,9 @@ except the QRD row store, which has the CPE's size. The wrapper itself comes las
      - LMMSE filter generation of the R inversion
      - ``rtl/pmd_rinv_filter.sv``
    * - ``syn/pmd_kbest_expand_syn.sv``
-     - Child expansion of level 0, the last level of the K-best search
-     - ``rtl/pmd_kbest_expand.sv``
+     - Child expansion of level 0, the last level of the K-best search, its inputs shifted
+       in and its outputs folded (``SYNTH_PARAMS="NT_MAX 8 RE_INTERVAL 8"`` for the CPE)
+     - ``rtl/pmd_kbest_expand.sv syn/pmd_load_chain_syn.sv syn/pmd_observe_syn.sv``
    * - ``syn/pmd_kbest_sorter_syn.sv``
      - One sorter engine of level 0, the level with the longest paths and the widest path
      - ``rtl/pmd_kbest_sorter.sv``
@@ -443,6 +446,44 @@ except the QRD row store, which has the CPE's size. The wrapper itself comes las
      - Selector at the CPE's size, with its inputs shifted in and its outputs folded onto
        32 pins, 70 pins in all
      - ``rtl/pmd_qrd_out_if.sv rtl/pmd_table_if.sv rtl/pmd_select.sv``
+   * - ``syn/pmd_qrd_select_syn.sv``
+     - QRD output path at the CPE's size: the row stores of the column steps read through
+       the QRD's output slot and pivot-order select into the selector's first stage
+     - ``rtl/pmd_qrd_in_if.sv rtl/pmd_qrd_out_if.sv rtl/pmd_fault_if.sv
+       rtl/pmd_table_if.sv rtl/pmd_ram_1r1w_tile.sv rtl/pmd_ram_1r1w.sv rtl/pmd_qrd.sv
+       rtl/pmd_select.sv syn/pmd_load_chain_syn.sv syn/pmd_observe_syn.sv
+       syn/pmd_qrd_norm_shell_syn.sv syn/pmd_qrd_step_shell_syn.sv``
+   * - ``syn/pmd_rinv_syn.sv``
+     - The R inversion's own logic at the CPE's size, its input stage with the sigma
+       square and the reciprocal request select among it
+     - ``rtl/pmd_qrd_out_if.sv rtl/pmd_grp_param_if.sv rtl/pmd_table_if.sv
+       rtl/pmd_recip.sv rtl/pmd_rinv.sv syn/pmd_load_chain_syn.sv syn/pmd_observe_syn.sv
+       syn/pmd_rinv_backsub_shell_syn.sv syn/pmd_rinv_filter_shell_syn.sv
+       syn/pmd_rinv_scale_shell_syn.sv``
+   * - ``syn/pmd_normalize_syn.sv``
+     - Ingest's normalizer at the CPE's size
+     - ``rtl/pmd_qrd_in_if.sv rtl/pmd_grp_info_if.sv rtl/pmd_normalize.sv
+       syn/pmd_load_chain_syn.sv syn/pmd_observe_syn.sv``
+   * - ``syn/pmd_ingest_reader_syn.sv``
+     - Ingest's packet reader at the CPE's size with the RE buffer's four banks, written
+       as ``pmd_re_issue`` writes them
+     - ``rtl/pmd_axis_if.sv rtl/pmd_job_if.sv rtl/pmd_flush_if.sv rtl/pmd_qrd_in_if.sv
+       rtl/pmd_grp_info_if.sv rtl/pmd_release_if.sv rtl/pmd_fault_if.sv
+       rtl/pmd_rebuf_if.sv rtl/pmd_ram_1r1w_tile.sv rtl/pmd_ram_1r1w.sv
+       rtl/pmd_ingest_skid.sv rtl/pmd_ingest_fault.sv rtl/pmd_ingest.sv
+       syn/pmd_load_chain_syn.sv syn/pmd_observe_syn.sv syn/pmd_normalize_shell_syn.sv``
+
+The CPE wrappers and the two handset wrappers above that name ``syn/pmd_load_chain_syn.sv``
+shift their inputs in from 8 pins and fold their outputs onto 8 pins by XOR in two
+registered steps, because the flow removes logic whose outputs reach no pin. The handset
+expander and QRD level rows of the Layout table were run with earlier versions of these two
+wrappers, which had a pin for every port, so their commands there repeat those runs only
+with those versions. A wrapper of a unit whose own logic shares a module with large
+sub-units takes a shell in place of each sub-unit (``syn/*_shell_syn.sv``). A shell has
+the name and ports of the RTL module that it replaces, registers the inputs that the
+unit's logic drives and drives from flops the outputs that the logic reads, and is listed
+in ``SYNTH_FILES`` in place of that module's file, so that listing both fails on a
+duplicate module.
 
 Both clock gate wrappers take the gate, its enable and the registers in front of them from
 ``syn/pmd_gate_domain_syn.sv``, which is not a layout top of its own. The row store
