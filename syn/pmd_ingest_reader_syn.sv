@@ -67,6 +67,7 @@ module pmd_ingest_reader_syn
     logic [SLOT_W-1:0]            job_done_slot;
     logic                         job_done_cut;
     logic [RE_BUF_W:0]            flush_re_room;
+    logic [CHANNELS_HELD_W-1:0]   flush_channels_held;
     logic [RE_BUF_W:0]            rebuf_commit_pointer;
     logic                         fault_valid;
     fault_code_e                  fault_code;
@@ -236,6 +237,7 @@ module pmd_ingest_reader_syn
     observed.job_done_slot        = job.done_slot;
     observed.job_done_cut         = job.done_cut;
     observed.flush_re_room        = flush.re_room;
+    observed.flush_channels_held  = flush.channels_held;
     observed.rebuf_commit_pointer = rebuf.commit_pointer;
     observed.fault_valid          = fault.valid;
     observed.fault_code           = fault.code;
