@@ -247,12 +247,13 @@ The test suite passes with these items open. Each has its reason.
     Its own layout has +271.9 ps of setup slack at the slow corner (`make pnr
     SYNTH_TOP=pmd_re_issue_syn`), on a path from the abort input through the bank select
     to a read-enable latch (results document, Layout).
-15. Both synthesized tops pass `make gate-x`, and the handset netlist passes `make gate`
-    with `test_top_hs[lmmse_then_kbest16]`, on the netlists of the full-top synthesis of
-    the RTL before the list LLR unit's added stages and the CPE DMA's channel-read hold
-    (results document, Full tops), so the gate-level runs do not include those changes. The CPE top has run at RTL only and its DMA at gate level through a
-    wrapper, and no gate-level run has a routed netlist or delays (results document,
-    Gate-level runs).
+15. The full tops have not been synthesized on this RTL. Both netlists of the results
+    document (Full tops) are of the RTL before the list LLR unit's added stages, the CPE
+    DMA's channel-read hold and channel count, and the VERSION register, and the
+    gate-level runs on them (`make gate-x` of both, `make gate` of the handset with
+    `test_top_hs[lmmse_then_kbest16]`) do not include those changes. The CPE top has run
+    at RTL only and its DMA at gate level through a wrapper, and no gate-level run has a
+    routed netlist or delays (results document, Gate-level runs).
 16. The K-best clock gate opens for a K-best group at the R inversion's input, 75 to 78
     cycles in the handset and 273 to 280 in the CPE before the group's parameter
     broadcast, so the gated domain idles that long (design review finding AR7). Its power
