@@ -56,6 +56,28 @@ pins count the ports of the top that was synthesized.
        rtl/pmd_ram_1r1w_tile.sv rtl/pmd_ram_1r1w.sv rtl/pmd_ingest_skid.sv
        rtl/pmd_ingest_fault.sv rtl/pmd_normalize.sv rtl/pmd_ingest.sv
        rtl/pmd_re_issue.sv dv/tests/unit/pmd_ingest_tb.sv"``
+   * - K-best expander of level 0 (CPE), through the pin-limited wrapper
+     - 35,093
+     - +673.8 ps
+     - Map
+     - ``make synth SYNTH_TOP=pmd_kbest_expand_syn SYNTH_PARAMS="NT_MAX 8 RE_INTERVAL 8"
+       SYNTH_NAME=pmd_kbest_expand_cpe`` with the files of its wrapper row (Layout
+       wrappers)
+   * - QRD output path into the selector (CPE), ``syn/pmd_qrd_select_syn.sv``
+     - 71,769 and 104 macros
+     - +637.6 ps, from a row-store macro's pivot bit to the metric stage
+     - Map
+     - ``make synth SYNTH_TOP=pmd_qrd_select_syn`` with the files of its wrapper row
+   * - R inversion's own logic (CPE), ``syn/pmd_rinv_syn.sv``
+     - 67,785
+     - +482.4 ps, from ``prep_full`` to the prep registers
+     - Map
+     - ``make synth SYNTH_TOP=pmd_rinv_syn`` with the files of its wrapper row
+   * - ``pmd_normalize`` (CPE), ``syn/pmd_normalize_syn.sv``
+     - 52,551
+     - +818.1 ps
+     - Map
+     - ``make synth SYNTH_TOP=pmd_normalize_syn`` with the files of its wrapper row
 
 ``pmd_dma`` has interface ports, so it is synthesized through a flat-port wrapper in
 ``syn/``, with the DMA files of ``rtl/pmd_cpe.f`` and the package and interfaces that they
@@ -147,6 +169,18 @@ microarchitecture document), except in the QRD tree level row.
      - ``make pnr SYNTH_TOP=pmd_qrd_level_syn CORE_UTILIZATION=30
        SYNTH_FILES="rtl/pmd_pkg.sv rtl/pmd_cordic.sv rtl/pmd_qrd_level.sv
        syn/pmd_qrd_level_syn.sv"``
+   * - QRD tree level (CPE), second level of a column step, four pairs, through the
+       pin-limited wrapper
+     - 15,319 (15,192 placed)
+     - 0, no unrouted net
+     - +801.9 / +1,512.2 ps
+     - +52.2 / +24.4 ps
+     - Map
+     - 24 min, 5.1 GB, two flow threads
+     - ``make pnr FLOW_CORES=2 SYNTH_TOP=pmd_qrd_level_syn SYNTH_PARAMS="NR 8 NT_MAX 8"
+       SYNTH_NAME=pmd_qrd_level_cpe CORE_UTILIZATION=30 SYNTH_FILES="rtl/pmd_pkg.sv
+       rtl/pmd_cordic.sv rtl/pmd_qrd_level.sv syn/pmd_load_chain_syn.sv
+       syn/pmd_observe_syn.sv syn/pmd_qrd_level_syn.sv"``
    * - QRD row store (CPE), 32 x 579 on 13 fakeregfile 32x46, macro inputs from latches
      - 1,790 (4,719 placed) and 13 macros
      - 0, no unrouted net
@@ -343,10 +377,16 @@ The table below gives how far each unit has been laid out.
      - Whole, together
      - ``syn/pmd_clock_gate_syn.sv``
    * - ``pmd_qrd``
-     - By sub-module: one tree level and the row store routed clean
+     - By sub-module: one tree level of each build and the CPE row store routed clean.
+       The output path through the selector's first stage (``syn/pmd_qrd_select_syn.sv``,
+       71,769 cells and 104 macros) is synthesized only. It has not been laid out, because
+       layouts of 52,000 to 62,000 placed cells peaked at 17 to 20.5 GB here, and the
+       machine has 24 GB
      - ``syn/pmd_qrd_level_syn.sv``, ``syn/pmd_ram_1r1w_syn.sv``
    * - ``pmd_rinv``
-     - By sub-module: the back substitution, the filter and the scale routed clean
+     - By sub-module: the back substitution, the filter and the scale routed clean. Its own
+       logic with the input stage (``syn/pmd_rinv_syn.sv``, 67,785 cells) is synthesized
+       only, for the memory reason given for the QRD output path
      - ``syn/pmd_rinv_scale_syn.sv``, ``syn/pmd_rinv_filter_syn.sv``,
        ``syn/pmd_rinv_backsub_syn.sv``
    * - ``pmd_kbest``
@@ -380,7 +420,9 @@ The table below gives how far each unit has been laid out.
      - Whole, through a pin-limited wrapper that shifts the inputs in and folds the outputs
      - ``syn/pmd_select_cpe_syn.sv``
    * - ``pmd_dma``
-     - Whole, through a flat-port wrapper
+     - Whole, through a flat-port wrapper, on the RTL before the channel count. A layout
+       of the RTL with the count was stopped in detailed routing after 46 minutes, when the
+       machine ran out of memory with a second layout beside it (17.7 GB at its peak)
      - ``syn/pmd_dma_syn.sv``
 
 ``make pnr`` also reports the setup and hold slack at the enable of every ICG cell. The
