@@ -154,26 +154,26 @@ The test suite passes with these items open. Each has its reason.
    yet (results document, Layout). Routed clean, with no DRC violation and positive slack
    at both corners: the selector of both builds (the CPE's through a pin-limited wrapper,
    because its ports do not fit its die), the register file with the job queue, the RE
-   issue, `pmd_mve`, `pmd_dma`, `pmd_lmmse_llr`, `pmd_pack`, a `pmd_ram_1r1w` of 256 x
-   128, the K-best clock gate, the QRD's tree level and row store, the K-best expander,
-   sorter engine and row store (also behind the clock gate), and the R inversion's back
-   substitution, filter and scale. `pmd_list_llr` is not laid out. Its one layout, of the
-   RTL before the scaling was split over two more stages, missed setup at the slow corner
-   by 19.96 ps after global routing, and the split RTL has +746.7 ps before placement
-   (`make synth SYNTH_TOP=pmd_list_llr_tb`). The `pmd_dma` layout is older than the hold
-   of a channel read for RE buffer room, which adds the `re_room` input and one compare to
-   the read burst issue. Detailed routing of about 50,000 cells takes 16 to 20 GB here, so
-   these units are laid out one at a time. Two layouts of `pmd_ingest` through its test
-   top (40,566 cells) did not finish: the first was stopped for memory in detailed
-   routing at 20 % (10.5 GB) beside two full-top syntheses, and the second, with two flow
-   threads, for time in the first pass of detailed routing at 80 %, with 5,462 violations
-   still open and 14.2 GB in use. Both tops meet setup and hold at both corners before
-   placement only, with ideal clocks and no clock uncertainty set in any run. These paths
-   have therefore been timed before placement only: the QRD's R, Q1H and permutation,
-   which go from the row-store macro outputs through the permutation select into the
-   selector's first stage with no flop between, the CPE's K-best expander of level 0 (15
-   interference terms against the 7 of the handset's, which was laid out), and the R
-   inversion's own input stage (the sigma square and the reciprocal request select).
+   issue, `pmd_mve`, `pmd_dma`, `pmd_lmmse_llr`, `pmd_list_llr`, `pmd_pack`, a
+   `pmd_ram_1r1w` of 256 x 128, the K-best clock gate, a QRD tree level of each build and
+   the row store, the K-best expander, sorter engine and row store (also behind the clock
+   gate), and the R inversion's back substitution, filter and scale. The `pmd_dma` layout
+   is of the RTL before the channel read hold and the channel count, which add two
+   compares to the read burst issue. A layout of the current `pmd_dma` was stopped in
+   detailed routing when the machine ran out of memory with a second layout beside it.
+   Detailed routing of about 50,000 cells takes 16 to 20 GB here, so these units are laid
+   out one at a time. Two layouts of `pmd_ingest` through its test top (40,566 cells) did
+   not finish, for memory and for time, and its normalizer and packet reader now have
+   wrappers of their own (`syn/pmd_normalize_syn.sv`, `syn/pmd_ingest_reader_syn.sv`).
+   Both tops meet setup and hold at both corners before placement only, with ideal
+   clocks and no clock uncertainty set in any run. These paths have therefore been timed
+   before placement only, each through a wrapper at the CPE's size (results document,
+   Synthesis of units): the QRD's R, Q1H and permutation, which go from the row-store
+   macro outputs through the permutation select into the selector's first stage with no
+   flop between (+637.6 ps, 71,769 cells), the CPE's K-best expander of level 0 (+673.8
+   ps), the R inversion's own logic with its input stage (+482.4 ps, 67,785 cells) and the
+   normalizer (+818.1 ps). The first two wrappers of these are larger than any layout that
+   has fit in the 24 GB of this machine.
 2. The K-best row stores run on the gated K-best clock and are written from flops of the
    R inversion on the free-running clock, through a 16 x 16 pivot square with no register
    after it, so the hold check at their input latches depends on the clock gate's
