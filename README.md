@@ -172,8 +172,8 @@ The test suite passes with these items open. Each has its reason.
    macro outputs through the permutation select into the selector's first stage with no
    flop between (+637.6 ps, 71,769 cells), the CPE's K-best expander of level 0 (+673.8
    ps), the R inversion's own logic with its input stage (+482.4 ps, 67,785 cells) and the
-   normalizer (+818.1 ps). The first two wrappers of these are larger than any layout that
-   has fit in the 24 GB of this machine.
+   normalizer (+818.1 ps). The QRD output path and R inversion wrappers are larger than
+   any layout that has fit in the 24 GB of this machine.
 2. The K-best row stores run on the gated K-best clock and are written from flops of the
    R inversion on the free-running clock, through a 16 x 16 pivot square with no register
    after it, so the hold check at their input latches depends on the clock gate's
