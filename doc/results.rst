@@ -181,6 +181,16 @@ microarchitecture document), except in the QRD tree level row.
        SYNTH_NAME=pmd_qrd_level_cpe CORE_UTILIZATION=30 SYNTH_FILES="rtl/pmd_pkg.sv
        rtl/pmd_cordic.sv rtl/pmd_qrd_level.sv syn/pmd_load_chain_syn.sv
        syn/pmd_observe_syn.sv syn/pmd_qrd_level_syn.sv"``
+   * - Ingest's packet reader (CPE, ``DMA 1``) with the RE buffer on 16 fakeregfile
+       128x64, macro inputs from latches, normalizer as a shell
+     - 18,188 (18,532 placed) and 16 macros
+     - 0, no unrouted net
+     - +203.3 / +724.9 ps
+     - +58.8 / +25.4 ps
+     - Map
+     - 51 min, 8.6 GB, two flow threads, beside another layout
+     - ``make pnr FLOW_CORES=2 SYNTH_TOP=pmd_ingest_reader_syn CORE_UTILIZATION=30`` with
+       the files of its wrapper row (Layout wrappers)
    * - QRD row store (CPE), 32 x 579 on 13 fakeregfile 32x46, macro inputs from latches
      - 1,790 (4,719 placed) and 13 macros
      - 0, no unrouted net
@@ -395,7 +405,9 @@ The table below gives how far each unit has been laid out.
      - ``syn/pmd_kbest_sorter_syn.sv``, ``syn/pmd_ram_1r1w_syn.sv``,
        ``syn/pmd_kbest_expand_syn.sv``, ``syn/pmd_kbest_rows_gate_syn.sv``
    * - ``pmd_ingest``
-     - Synthesized whole with the RE issue (Synthesis of units). Two layouts did not
+     - By sub-module: the packet reader with the RE buffer routed clean (CPE), and the
+       normalizer synthesized only (CPE). Synthesized whole with the RE issue (Synthesis
+       of units). Two whole-unit layouts did not
        finish: the first was stopped for memory in detailed routing at 20 % (10.5 GB),
        beside two full-top syntheses, and the second, with ``FLOW_CORES=2``, for time in
        the first pass of detailed routing at 80 %, with 5,462 violations open and 14.2 GB

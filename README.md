@@ -126,7 +126,7 @@ handset and 192 in the CPE), and a row without one says so.
 | Capture of a received-sample overflow in the last RE, K=16, 4-RB groups, handset / CPE | 2,000 cycles | 14 / 121 | `make test` (`test_top_hs[fault_capture_y_overflow]`, `test_top_cpe[fault_capture_y_overflow]`) |
 | Capture of read BUS_ERROR, write BUS_ERROR and RING_FETCH after the error response | 2,000 cycles | 4 / 3 / 8 | `make test` (`test_top_cpe[fault_capture_latency]`) |
 | Capture of RANK_DEFICIENT after the last beat of a singular channel, CPE, K=16, 4-RB groups, channel read held for RE buffer room | 2,000 cycles | 1,753 | `make test` (`test_top_cpe[fault_capture_rank_deficient]`) |
-| Capture of RANK_DEFICIENT after the last beat of a singular channel, CPE, K=8, 32 groups of 2 RBs | 2,000 cycles | 2,055 (Known issues) | `make test` (`test_top_cpe[fault_capture_rank_deficient_2rb]`) |
+| Capture of RANK_DEFICIENT after the last beat of a singular channel, CPE, K=8, 32 groups of 2 RBs, channel reads paced to the QRD | 2,000 cycles | 1,803 | `make test` (`test_top_cpe[fault_capture_rank_deficient_2rb]`) |
 | QRD initiation interval, handset / CPE | 48 / 192 cycles | 40 / 144 | `make test` (`test_qrd`) |
 | DMA read side, cycles per 8-layer 2-RB group at read latency 64 / 128 | 192 | 97 / 124 | `make test` (`test_dma_read[sustained_rate]`) |
 | Job queue neither loses nor duplicates a completion, with reset in any cycle | proof | proved (k-induction) | `make formal` |
@@ -163,8 +163,9 @@ The test suite passes with these items open. Each has its reason.
    detailed routing when the machine ran out of memory with a second layout beside it.
    Detailed routing of about 50,000 cells takes 16 to 20 GB here, so these units are laid
    out one at a time. Two layouts of `pmd_ingest` through its test top (40,566 cells) did
-   not finish, for memory and for time, and its normalizer and packet reader now have
-   wrappers of their own (`syn/pmd_normalize_syn.sv`, `syn/pmd_ingest_reader_syn.sv`).
+   not finish, for memory and for time. Its packet reader with the RE buffer routed clean
+   at the CPE's size through `syn/pmd_ingest_reader_syn.sv`, and its normalizer is
+   synthesized only (`syn/pmd_normalize_syn.sv`).
    Both tops meet setup and hold at both corners before placement only, with ideal
    clocks and no clock uncertainty set in any run. These paths have therefore been timed
    before placement only, each through a wrapper at the CPE's size (results document,
@@ -265,15 +266,12 @@ The test suite passes with these items open. Each has its reason.
     filled in any test, so `a_push_not_full` of `pmd_dma_write_fifo_checker` is not
     exercised at that FIFO's bound. The cover point `c_full` counts all six FIFOs of a
     build together and is hit by the others.
-19. RANK_DEFICIENT misses the 2,000-cycle capture bound with 2-RB groups, the CPE
-    minimum. `test_top_cpe[fault_capture_rank_deficient_2rb]` (32 groups at 8 layers,
-    64-QAM and K=8, singular channel in the last group) measures 2,055 cycles from the R
-    handshake of the channel's last beat to the FAULT interrupt in `make test`, where it
-    is kept as an expected failure. Ingest takes the channel packet's last beat 263 cycles
-    after that handshake, and the interrupt follows 1,792 cycles later, against the QRD's
-    own latency of 1,540 cycles (microarchitecture document, CPE DMA read side). The rest
-    fits a channel that queues behind earlier groups, because the DMA reads a 2-RB group
-    in about 97 cycles and the QRD takes one every 144.
+19. The RANK_DEFICIENT capture bound is met in the CPE cases above (1,803 cycles with 2-RB
+    groups at read latency 8), but its worst case over group size, K, modulation, read
+    latency and the position of the singular channel is not written in the
+    microarchitecture document, and no test sits at that worst point. The channel count
+    bounds the wait ahead of the QRD to about two QRD intervals (CPE DMA read side), so the
+    wait is longest at the shortest read latency.
 20. `test_top_cpe[re_room_threshold_in_flight]` holds a channel read at the threshold of
     the channel read hold with 6 stream beats in flight and no RE read out, and a scratch
     copy with no spare REs fails it on `a_re_payload_room`. Copies with 1 or 2 spare REs
