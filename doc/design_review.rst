@@ -97,8 +97,8 @@ Architecture review
        (BUS_ERROR and RING_FETCH), ``test_top_cpe[fault_capture_y_overflow]``, and
        ``test_top_cpe[fault_capture_rank_deficient]`` (1,753 cycles, with the channel read
        held for RE buffer room); ``test_dma_read`` channel_paced. With 2-RB groups at K=8,
-       ``test_top_cpe[fault_capture_rank_deficient_2rb]`` measures 2,055 cycles, a known
-       issue
+       ``test_top_cpe[fault_capture_rank_deficient_2rb]`` measured 2,055 cycles until the
+       channel reads were paced to the QRD (CB1), and measures 1,803 since
    * - DR11
      - Two CORDIC micro-rotations per stage miss the clock, and a chained column step at
        one per stage exceeds the group period.
@@ -540,8 +540,8 @@ names were made for it.
        RE in the buffer or on its way belongs to an earlier group, whose channel has been
        read and which leaves the buffer without the waiting one. The hold removes only the
        wait for RE buffer room. A channel that is read ahead still queues behind earlier
-       groups on its way to the QRD, which ``[fault_capture_rank_deficient_2rb]`` measures
-       (DR10).
+       groups on its way to the QRD, which ``[fault_capture_rank_deficient_2rb]`` measured
+       (DR10) until the channel count of HR2 and CB1.
      - none
      - None needed. Beats held by neither count are at most 7 stream beats, which are the
        3 lanes of a part-written RE, 2 in ingest's input buffer and 2 in the stream's output

@@ -602,8 +602,8 @@ Case                                  Purpose
                                       handshake of the channel's last beat (DR10)
 ``fault_capture_rank_deficient_2rb``  The same bound with the singular channel in the last of
                                       thirty-two K=8 groups of 2 RBs, the CPE minimum, where ingest
-                                      takes a group faster than the QRD. A known issue (README,
-                                      Known issues)
+                                      reads a group faster than the QRD takes one, so the
+                                      channel count holds the reads (1,803 cycles)
 ``re_room_threshold_in_flight``       Every write response held, so that the RE issue stops inside
                                       a job of nine 4-layer 4-RB groups, then a job of 3-RB groups
                                       sized so that its last channel waits with the RE buffer one
@@ -716,7 +716,7 @@ Cycles from a write error response to its capture    ``fault_capture_latency``  
 Cycles from a descriptor read error to RING_FETCH    ``fault_capture_latency``            2,000    9
 Cycles from an overflowing sample's R beat, K=16     ``fault_capture_y_overflow``         2,000    121
 Cycles from a singular channel's last R beat, K=16   ``fault_capture_rank_deficient``     2,000    1,753
-Cycles from the same beat, K=8, 2-RB groups          ``fault_capture_rank_deficient_2rb`` 2,000    2,055
+Cycles from the same beat, K=8, 2-RB groups          ``fault_capture_rank_deficient_2rb`` 2,000    1,803
 ==================================================== ==================================== ======== ========
 
 The whole CPE file, build included, took 1,467 seconds on one worker of a shared machine,
