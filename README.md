@@ -138,7 +138,7 @@ handset and 192 in the CPE), and a row without one says so.
 | Packer drain reads every RE of a group once and in order (only those issued if the group is aborted), and sends all its data beats before its status beat | proof | proved (k-induction, packer table and RE issue modeled) | `make formal` |
 | Cycles from the job queue's last status input of the oldest job to its record push | 5 from the beat leaving the block | 1, proved (k-induction) | `make formal` |
 | Line and branch coverage of `rtl/` | 90 % | 92.1 % lines, 92.4 % branches | `make coverage` |
-| Checker cover points required in their builds by `dv/cover_points.csv` | every one hit | 155 of 155 | `make coverage` |
+| Checker cover points required in their builds by `dv/cover_points.csv` | every one hit | 157 of 157 | `make coverage` |
 | Mutants killed or proved equivalent, 38 rows (32 core, 6 DMA) | at most 2 waived | 32 killed, 5 proved, 1 waived | `make mutants` |
 
 Synthesis, layout and gate-level runs, with the area and bits of every unit, are in the
@@ -205,9 +205,10 @@ The test suite passes with these items open. Each has its reason.
    The handset job queue then relies on the packer reporting a job's last status in the
    cycle after that beat's handshake, which its checker asserts and the handset proof of
    `make formal` assumes.
-6. Twelve cover points are open and printed on every run without failing it: the RAM
+6. Thirteen cover points are open and printed on every run without failing it: the RAM
    checker's read in the cycle after a write, in every build but the RAM benches, and in
-   the CPE top a full RE buffer, which the channel read hold should now prevent. Both
+   the CPE top a full RE buffer, which the channel read hold should now prevent, and 8
+   reads in flight, which the channel count no longer lets the reads reach. Both
    detectors writing the packer's reorder buffer in one cycle is required again in the
    CPE top: `test_top_cpe[both_detectors_write]` reaches it across the gap before a
    job's second group, and fails if the latencies move it again. The MVE
