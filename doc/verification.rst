@@ -1352,8 +1352,7 @@ You can run it alone on a merged file with
 ``python3 dv/cover_points.py build/coverage/coverage.dat``.
 
 The table above is from the CI run (see Continuous integration), in which ``make
-coverage`` passed 423 tests on the default seeds, with
-``test_top_cpe[fault_capture_rank_deficient_2rb]`` as the one expected failure. The five
+coverage`` passed 427 tests on the default seeds, with no expected failure. The five
 cases below were
 added to reach points that the suite had missed. Before them, 119 of the then 124 required
 points were hit.
