@@ -72,7 +72,7 @@ FLOW_MAKE = $(MAKE) --no-print-directory -C $(FLOW_HOME) \
 	WORK_HOME=$(abspath $(BUILD_DIR)/syn/$(SYNTH_NAME))
 FLOW_REPORTS = $(BUILD_DIR)/syn/$(SYNTH_NAME)/reports/asap7/$(SYNTH_TOP)/base
 
-.PHONY: all lint elab test coverage formal mutants accuracy synth synth-timing fanout unit-bits pnr gate gate-x format format-check
+.PHONY: all lint elab test coverage formal mutants accuracy rank-sweep synth synth-timing fanout unit-bits pnr gate gate-x format format-check
 
 all: lint elab test
 
@@ -332,6 +332,18 @@ accuracy:
 	  exit 1
 	fi
 	run $(PYTHON) dv/model/accuracy.py $(ACCURACY_ARGS)
+
+# Sweep the RANK_DEFICIENT capture latency of one top, outside CI. RANK_POINTS
+# selects the points as crosses of field=values lists, separated by semicolons,
+# e.g. "rbs=2 k=1-16 position=first,middle latency=8"; the fields left out, or
+# an empty RANK_POINTS, take the lists of RANK_SWEEP_FIELDS in the top's test file.
+RANK_BUILD ?= cpe
+RANK_POINTS ?=
+
+rank-sweep:
+	@$(shell_helpers)
+	run env PMD_RANK_POINTS="$(RANK_POINTS)" $(PYTHON) -m pytest -p no:cacheprovider -s \
+	  dv/tests/top/rank_sweep.py -k "$(RANK_BUILD)"
 
 # Sources of SYNTH_TOP: SYNTH_FILES when set, else the file list that names
 # it as its top, else the whole rtl/ collection. A nested "-f" list is read

@@ -508,6 +508,10 @@ class IngestProbe:
         self.last_taken = {"ch": 0, "re": 0}
         cocotb.start_soon(self._run())
 
+    def clear(self):
+        self.packets = {"ch": [], "re": []}
+        self.stalls = {"ch": [], "re": []}
+
     async def _run(self):
         checker = self.checker
         while True:

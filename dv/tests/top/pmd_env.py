@@ -294,6 +294,111 @@ class PortRecord:
         return int(self.checker.contexts_held.value)
 
 
+# QRD handshakes and rank sweep points
+
+
+class QrdProbe:
+    """Groups taken by the QRD, by (job ID, group index), and the cycles of its faults,
+    read from its bound checker."""
+
+    # in_info packs ctx, job ID, group index and 6 bits of group flags
+    FLAG_BITS = 6
+    GROUP_BITS = 16
+    JOB_ID_BITS = 8
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.checker = inside(dut, "u_top.u_core.u_qrd.u_qrd_checker")
+        self.clear()
+        cocotb.start_soon(self._run())
+
+    def clear(self):
+        self.accepted = {}
+        self.faults = []
+
+    async def _run(self):
+        checker = self.checker
+        while True:
+            await FallingEdge(self.dut.clk)
+            await ReadOnly()
+            if not int(self.dut.rst_n.value):
+                continue
+            if int(checker.in_valid.value) and int(checker.in_ready.value):
+                info = int(checker.in_info.value) >> self.FLAG_BITS
+                group = info & ((1 << self.GROUP_BITS) - 1)
+                job_id = (info >> self.GROUP_BITS) & ((1 << self.JOB_ID_BITS) - 1)
+                self.accepted[(job_id, group)] = cycle_now()
+            if int(checker.fault_valid.value):
+                self.faults.append(cycle_now())
+
+    def fault_after(self, cycle):
+        return next((fault for fault in self.faults if fault >= cycle), None)
+
+
+async def sweep(log, points, columns, shown, measure, limit_of, bound):
+    """Run measure(point) for every point under a cycle watchdog of limit_of(point) cycles
+    and log one table line per point. A point fails when it runs past its watchdog, fails a
+    check or measures a latency above bound. Returns the (point, figures) rows and the
+    failures."""
+    header = " ".join(f"{name:>8}" for name in (*columns, *shown)) + "  result"
+    log.info("rank sweep: %d points", len(points))
+    log.info("rank sweep: %s", header)
+    rows, failures = [], []
+    for point in points:
+        limit = limit_of(point)
+        try:
+            figures = await with_timeout(measure(point), limit * PERIOD_NS, "ns")
+            result = "pass" if figures["latency"] <= bound else "over"
+        except SimTimeoutError:
+            figures, result = {}, f"fail: watchdog, no finish within {limit} cycles"
+        except AssertionError as error:
+            figures, result = {}, f"fail: {error}"
+        values = [point[name] for name in columns] + [figures.get(name, "-") for name in shown]
+        log.info("rank sweep: %s  %s", " ".join(f"{value!s:>8}" for value in values), result)
+        rows.append((point, figures))
+        if result != "pass":
+            failures.append((point, result))
+
+    measured = [(figures["latency"], point) for point, figures in rows if figures]
+    if measured:
+        worst, point = max(measured, key=lambda row: row[0])
+        log.info("rank sweep: worst %d cycles at %s", worst, point)
+    return rows, failures
+
+
+def group_position(position, group_count):
+    """The index of the group named first, middle or last, or given as a number."""
+    named = {"first": 0, "middle": group_count // 2, "last": group_count - 1}
+    index = named.get(position, position)
+    assert isinstance(index, int) and 0 <= index < group_count, f"no group {position} in {group_count}"
+    return index
+
+
+def sweep_points(text, fields):
+    """Expand crosses such as "rbs=2,3 k=1-16 position=first,last", separated by
+    semicolons, into dicts. fields maps every name to its default list, and an empty
+    text gives the cross of the defaults."""
+    points = []
+    for cross in [cross for cross in text.split(";") if cross.strip()] or [""]:
+        values = dict(fields)
+        for item in cross.split():
+            name, _, listed = item.partition("=")
+            if name not in fields or not listed:
+                raise ValueError(f"sweep point field {item!r}; the fields are {', '.join(fields)}")
+            values[name] = []
+            for entry in listed.split(","):
+                low, dash, high = entry.partition("-")
+                if dash and low.isdigit() and high.isdigit():
+                    values[name] += list(range(int(low), int(high) + 1))
+                else:
+                    values[name].append(int(entry) if entry.isdigit() else entry)
+        crossed = [{}]
+        for name, listed in values.items():
+            crossed = [dict(point, **{name: value}) for point in crossed for value in listed]
+        points += crossed
+    return points
+
+
 # Environment
 
 
@@ -324,6 +429,14 @@ def tiny_sigma(rng, job, groups):
             job.sigma = sigma
             return groups
     raise AssertionError("no sigma gives a non-zero sigma_e")
+
+
+def fault_flags(job, groups, build):
+    """The status flags of each group that raise a fault, from the fixed-point model."""
+    h_re, h_im, y_re, y_im = (np.stack([group[part] for group in groups]) for part in range(4))
+    status = fixed.detect_batch(h_re, h_im, y_re, y_im, job.sigma, job.modulation, det_mode=fixed.DET_LMMSE, build=build)
+    names = ("sigma_zero", "rank_deficient", "zero_layer", "input_sat", "y_overflow")
+    return [{name for name in names if status["flag_values"][name][group]} for group in range(len(groups))]
 
 
 def then(*makers):

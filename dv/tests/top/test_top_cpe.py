@@ -10,6 +10,7 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 import pmd_sim
 from pmd_cpe_env import (
     BEAT_BYTES,
+    BUFFER_BASE,
     DESCRIPTOR_BEATS,
     READ_ID_RING,
     WRITE_BURSTS_MAX,
@@ -19,12 +20,17 @@ from pmd_cpe_env import (
 )
 from pmd_env import (
     ApbCycles,
+    QrdProbe,
     cycle_now,
+    fault_flags,
+    group_position,
     inside,
     model_flags,
     overflow_last_re,
     random_labels,
     seed_of,
+    sweep,
+    sweep_points,
     then,
     tiny_sigma,
     with_sigma,
@@ -46,6 +52,18 @@ OVERFLOW_GROUPS = 6
 RANK_LATENCY_GROUPS = 16
 RANK_2RB_K = 8
 RANK_2RB_GROUPS = 32
+RANK_DRAWS = 8
+RESTART_WAIT = 4000
+RANK_SWEEP_FIELDS = {
+    "rbs": [2, 3, 4],
+    "latency": [8, 64, 128],
+    "modulation": [0, 1, 2],
+    "position": ["first", "middle", "last"],
+    "k": [1, 8, 9, 16],
+    "groups": [32],
+    "layers": [8],
+}
+RANK_WORST = {"k": 16, "rbs": 2, "groups": 4, "modulation": 2, "position": "last", "layers": 2, "latency": 0}
 FAST_THEN_SLOW_GROUPS = 16
 SELECTOR_FULL_GROUPS = 48
 QRD_FULL_JOBS = 12
@@ -1173,75 +1191,98 @@ async def fault_capture_y_overflow(dut):
     await env.run(body(), 60000)
 
 
-async def rank_deficient_capture(env, k, group_rbs, group_count):
-    """Run a job whose last group has a singular channel and time RANK_DEFICIENT from the
-    R handshake of the channel's last beat. Returns the latency and the cycles between the
-    channel read and the group read burst before it."""
+async def rank_deficient_capture(env, probes, k, rbs, groups, modulation=2, position="last", layers=8):
+    """Run a job with one singular channel and time RANK_DEFICIENT from the R handshake of
+    the channel's last beat. Returns that latency with its split at ingest's handshakes of
+    the group's packets, the QRD's input handshake and the QRD's fault."""
     dut = env.dut
-    probe = IngestProbe(dut)
+    ingest, qrd = probes
+    ingest.clear()
+    qrd.clear()
     await env.write(pk.IRQ_ENABLE, pk.IRQ_FAULT)
     job = descriptor(
-        env, layers=8, modulation=2, det_mode=FORCE_KBEST, k=k, group_rbs=group_rbs, group_count=group_count
+        env, layers=layers, modulation=modulation, det_mode=FORCE_KBEST, k=k, group_rbs=rbs, group_count=groups
     )
-    groups = draw_groups(env.rng, job)
-    last = job.group_count - 1
-    groups[last:] = singular(env.rng, job, groups[last:])
-    groups = tiny_sigma(env.rng, job, groups)
-    env.place(job, groups, near_page_end=False)
+    index = group_position(position, groups)
+
+    # Draw again if any other fault comes with the singular channel
+    for _ in range(RANK_DRAWS):
+        inputs = draw_groups(env.rng, job)
+        inputs[index : index + 1] = singular(env.rng, job, inputs[index : index + 1])
+        inputs = tiny_sigma(env.rng, job, inputs)
+        flags = fault_flags(job, inputs, "cpe")
+        others = [(group, flag) for group, flag in enumerate(flags) if group != index and flag]
+        if flags[index] == {"rank_deficient"} and not others:
+            break
+    assert flags[index] == {"rank_deficient"} and not others, f"flags {flags[index]} and {others[:2]} in every draw"
+    env.place(job, inputs, near_page_end=False)
 
     # Watch the first and last beats of the singular channel
-    first = job.channel_addr + last * cpe.channel_bytes(job.layers)
+    first = job.channel_addr + index * cpe.channel_bytes(job.layers)
     final = first + cpe.channel_bytes(job.layers) - BEAT_BYTES
     for line in (first, final):
         env.monitor.watch_line(line)
     await env.submit(job)
     keys = env.model.fault_keys()
-    assert keys == {(pk.FAULT_RANK_DEFICIENT, job.job_id, last)}, f"stimulus gives faults {keys}"
+    assert keys == {(pk.FAULT_RANK_DEFICIENT, job.job_id, index)}, f"stimulus gives faults {keys}"
     dut._log.info(
-        "job %d: K=%d, %d groups of %d RBs, sigma %d, group %d singular",
-        job.job_id, k, job.group_count, group_rbs, job.sigma, last,
+        "job %d: K=%d, %d groups of %d RBs, modulation %d, sigma %d, group %d singular",
+        job.job_id, k, groups, rbs, modulation, job.sigma, index,
     )  # fmt: skip
 
     # Time the capture from the R handshake of the channel's last beat. Rank belongs to
     # the whole matrix, so the input becomes faulty only with the beat that completes it.
-    waited = await env.wait_signal(dut.irq, 1, 20 * FAULT_BOUND)
-    assert waited is not None, f"no fault interrupt within {20 * FAULT_BOUND} cycles"
+    # The wait covers the whole job at the slowest RE rate, because the group may be the last.
+    limit = 20 * FAULT_BOUND + groups * job.res * 2 * RE_INTERVAL
+    waited = await env.wait_signal(dut.irq, 1, limit)
+    assert waited is not None, f"no fault interrupt within {limit} cycles"
     raised = cycle_now()
     taken = {line: env.monitor.watched[line] for line in (first, final)}
     assert None not in taken.values(), f"fault interrupt before the channel was read: {taken}"
     capture = pk.parse_fault_capture(await env.read(pk.FAULT_CAPTURE))
-    expected = (pk.FAULT_RANK_DEFICIENT, job.job_id, last)
+    expected = (pk.FAULT_RANK_DEFICIENT, job.job_id, index)
     assert capture.valid and capture.key() == expected, f"FAULT_CAPTURE {capture}"
-    latency = raised - taken[final]
-    dut._log.info(
-        "RANK_DEFICIENT in group %d at K=%d: channel read at cycles %d to %d, interrupt at %d, "
-        "%d cycles after the last beat and %d after the first",
-        last, k, taken[first], taken[final], raised, latency, raised - taken[first],
-    )  # fmt: skip
+    beat = taken[final]
 
-    # Split the figure at ingest's handshakes of the group's two packets
+    # Split the figure at ingest's handshakes of the group's packets, the QRD input and its fault
     ends = {
         stream: next(
             packet["end"]
-            for packet in probe.packets[stream]
-            if packet["job_id"] == job.job_id and packet["group"] == last
+            for packet in ingest.packets[stream]
+            if packet["job_id"] == job.job_id and packet["group"] == index
         )
         for stream in ("ch", "re")
     }  # fmt: skip
-    dut._log.info(
-        "ingest took the channel packet's last beat %d cycles and the RE packet's %d cycles after the "
-        "channel's last R beat, and the interrupt came %d cycles after the channel packet",
-        ends["ch"] - taken[final], ends["re"] - taken[final], raised - ends["ch"],
-    )  # fmt: skip
+    accepted = qrd.accepted.get((job.job_id, index))
+    assert accepted is not None, "fault interrupt before the QRD took the singular channel"
+    decided = qrd.fault_after(accepted)
+    assert decided is not None and decided <= raised, f"no QRD fault between cycles {accepted} and {raised}"
 
-    # Find how long the channel's read waited after the group read burst before it
+    # Find when the channel was read and how long after the group read burst before it
     reads = job_reads(env, job)
     channel_read = next(cycle for cycle, address in reads if address == first)
-    before = max(cycle for cycle, _ in reads if cycle < channel_read)
-    dut._log.info("channel read %d cycles after the burst before it", channel_read - before)
+    before = max((cycle for cycle, _ in reads if cycle < channel_read), default=channel_read)
+    figures = {
+        "group": index,
+        "read": beat - channel_read,
+        "gap": channel_read - before,
+        "ingest": ends["ch"] - beat,
+        "re": ends["re"] - beat,
+        "qrd": accepted - beat,
+        "rank": decided - accepted,
+        "capture": raised - decided,
+        "latency": raised - beat,
+    }
+    dut._log.info(
+        "RANK_DEFICIENT in group %d: channel read at cycle %d, last beat at %d, interrupt at %d, %d cycles. "
+        "Ingest took the channel %d and the REs %d cycles after the last beat, the QRD took the group "
+        "after %d, decided %d cycles later, and the interrupt followed %d cycles after that",
+        index, channel_read, beat, raised, figures["latency"], figures["ingest"], figures["re"],
+        figures["qrd"], figures["rank"], figures["capture"],
+    )  # fmt: skip
     await env.drain()
     await env.check_registers()
-    return latency, channel_read - before
+    return figures
 
 
 @cocotb.test()
@@ -1251,10 +1292,12 @@ async def fault_capture_rank_deficient(dut):
     env = await start(dut)
 
     async def body():
-        latency, gap = await rank_deficient_capture(env, 16, 4, RANK_LATENCY_GROUPS)
+        probes = (IngestProbe(dut), QrdProbe(dut))
+        figures = await rank_deficient_capture(env, probes, 16, 4, RANK_LATENCY_GROUPS)
 
         # Check that the read waited for RE buffer room, which it does only while the RE
         # buffer is close to full
+        gap, latency = figures["gap"], figures["latency"]
         assert gap > 2 * RE_INTERVAL, f"channel read {gap} cycles after the burst before it, the RE buffer was not full"
         assert latency <= FAULT_BOUND, f"captured {latency} cycles after the channel's last beat"
 
@@ -1269,10 +1312,79 @@ async def fault_capture_rank_deficient_2rb(dut):
     env = await start(dut)
 
     async def body():
-        latency, _ = await rank_deficient_capture(env, RANK_2RB_K, 2, RANK_2RB_GROUPS)
-        assert latency <= FAULT_BOUND, f"captured {latency} cycles after the channel's last beat"
+        probes = (IngestProbe(dut), QrdProbe(dut))
+        figures = await rank_deficient_capture(env, probes, RANK_2RB_K, 2, RANK_2RB_GROUPS)
+        assert figures["latency"] <= FAULT_BOUND, f"captured {figures['latency']} cycles after the channel's last beat"
 
     await env.run(body(), 60000)
+
+
+@cocotb.test()
+async def fault_capture_rank_deficient_worst(dut):
+    # The worst point of make rank-sweep
+    env = await start(dut, read_latency=RANK_WORST["latency"])
+
+    async def body():
+        probes = (IngestProbe(dut), QrdProbe(dut))
+        point = {name: value for name, value in RANK_WORST.items() if name != "latency"}
+        figures = await rank_deficient_capture(env, probes, **point)
+        assert figures["latency"] <= FAULT_BOUND, f"captured {figures['latency']} cycles after the channel's last beat"
+
+    await env.run(body(), 60000)
+
+
+# Rank sweep, run by make rank-sweep and not by make test
+
+
+async def restart(env):
+    """Reset the block and forget every earlier job, line, request and error."""
+    await env.reset()
+
+    # Let the memory answer what a failed point left in flight, because the block cannot
+    # tell those responses from the next job's
+    for _ in range(RESTART_WAIT // 8):
+        if env.slave.idle():
+            break
+        await env.cycles(8)
+    assert env.slave.idle(), f"memory still answering {RESTART_WAIT} cycles after the reset"
+    for lines in (env.memory.lines, env.model.memory.lines):
+        lines.clear()
+    for errors in (env.errors, env.violations, env.monitor.errors, env.slave.errors):
+        errors.clear()
+    monitor = env.monitor
+    for record in (monitor.reads, monitor.reads_done, monitor.writes, monitor.responses, monitor.watched):
+        record.clear()
+    env.slave.written.clear()
+    monitor.status_order.reset()
+    env.forget_status_blocks()
+    env.next_address = BUFFER_BASE
+    env.read_regions = []
+    await env.load_tables()
+
+
+@cocotb.test()
+async def rank_sweep(dut):
+    points = sweep_points(os.environ.get("PMD_RANK_POINTS", ""), RANK_SWEEP_FIELDS)
+    env = await start(dut)
+    probes = (IngestProbe(dut), QrdProbe(dut))
+    dut._log.info("rank sweep: cycles from the R handshake of the channel's last beat")
+
+    async def measure(point):
+        await restart(env)
+        env.slave.read_latency = point["latency"]
+        arguments = {name: value for name, value in point.items() if name != "latency"}
+        figures = await rank_deficient_capture(env, probes, **arguments)
+        assert not env.violations, f"violation: {env.violations[0]}"
+        return figures
+
+    def limit_of(point):
+        interval = 2 * RE_INTERVAL if point["k"] > 8 else RE_INTERVAL
+        return 4 * point["groups"] * point["rbs"] * pk.RES_PER_RB * interval + RESTART_WAIT + 20000
+
+    columns = ("rbs", "k", "modulation", "latency", "position", "groups", "layers")
+    shown = ("group", "gap", "read", "ingest", "re", "qrd", "rank", "capture", "latency")
+    _, failures = await sweep(dut._log, points, columns, shown, measure, limit_of, FAULT_BOUND)
+    assert not failures, f"{len(failures)} of {len(points)} points failed or missed the bound, first {failures[0]}"
 
 
 # Outstanding writes and the DMA fault merge
@@ -2090,6 +2202,7 @@ CASES = {
     "fault_capture_y_overflow": None,
     "fault_capture_rank_deficient": None,
     "fault_capture_rank_deficient_2rb": None,
+    "fault_capture_rank_deficient_worst": None,
     "write_bursts_full": None,
     "fault_merge_both_sides": None,
     "abort_flush_channel_packet": None,

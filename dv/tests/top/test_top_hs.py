@@ -11,15 +11,20 @@ from cocotbext.axi import AxiStreamFrame
 
 import pmd_sim
 from pmd_env import (
+    QrdProbe,
     TopEnv,
     cycle_now,
     describe_mismatch,
     draw_job,
+    fault_flags,
+    group_position,
     inside,
     model_flags,
     overflow_last_re,
     random_labels,
     seed_of,
+    sweep,
+    sweep_points,
     then,
     tiny_sigma,
     with_sigma,
@@ -37,6 +42,16 @@ FAULT_BOUND = 2000
 OVERFLOW_GROUPS = 8
 RE_BUFFER_DEPTH = 512
 RE_BUFFER_GROUPS = 14
+RANK_DRAWS = 8
+RANK_SWEEP_FIELDS = {
+    "rbs": [1, 2, 3, 4],
+    "modulation": [0, 1, 2],
+    "position": ["first", "middle", "last"],
+    "k": [1, 8, 9, 16],
+    "groups": [48],
+    "layers": [4],
+}
+RANK_WORST = {"k": 16, "rbs": 4, "groups": 24, "modulation": 2, "position": "last", "layers": 2}
 FORCE_LMMSE = fixed.DET_LMMSE
 FORCE_KBEST = fixed.DET_KBEST
 AUTO = fixed.DET_AUTO
@@ -1504,6 +1519,121 @@ async def fault_capture_abort(dut):
     await env.run(body(), 20000)
 
 
+async def rank_deficient_capture(env, qrd, k, rbs, groups, modulation=2, position="last", layers=4):
+    """Run a job with one singular channel and time RANK_DEFICIENT from the handshake of
+    the channel packet's last beat. Returns that latency with its split at the RE packet's
+    last beat, the QRD's input handshake and the QRD's fault."""
+    dut = env.dut
+    ports = env.ports or env.watch_ports()
+    qrd.clear()
+    await env.write(pk.IRQ_ENABLE, pk.IRQ_FAULT)
+    job = descriptor(
+        env, layers=layers, modulation=modulation, det_mode=FORCE_KBEST, k=k, group_rbs=rbs, group_count=groups
+    )
+    index = group_position(position, groups)
+
+    # Draw again if any other fault comes with the singular channel
+    for _ in range(RANK_DRAWS):
+        inputs = draw_job(env.rng, job)
+        inputs[index : index + 1] = singular(env.rng, job, inputs[index : index + 1])
+        inputs = tiny_sigma(env.rng, job, inputs)
+        flags = fault_flags(job, inputs, "hs")
+        others = [(group, flag) for group, flag in enumerate(flags) if group != index and flag]
+        if flags[index] == {"rank_deficient"} and not others:
+            break
+    assert flags[index] == {"rank_deficient"} and not others, f"flags {flags[index]} and {others[:2]} in every draw"
+    await env.submit(job)
+    env.send_job(job, inputs)
+    keys = env.model.fault_keys()
+    assert keys == {(pk.FAULT_RANK_DEFICIENT, job.job_id, index)}, f"stimulus gives faults {keys}"
+    dut._log.info(
+        "job %d: K=%d, %d groups of %d RBs, modulation %d, sigma %d, group %d singular",
+        job.job_id, k, groups, rbs, modulation, job.sigma, index,
+    )  # fmt: skip
+
+    # Time the capture from the handshake of the channel packet's last beat
+    # The wait covers the whole job at the slowest RE rate, because the group may be the last.
+    limit = 20 * FAULT_BOUND + groups * job.res * 2 * int(TARGET_CYCLES_PER_RE)
+    waited = await env.wait_signal(dut.irq, 1, limit)
+    assert waited is not None, f"no fault interrupt within {limit} cycles"
+    raised = cycle_now()
+    channel, received = (ports.packet(stream, job.job_id, index) for stream in ("ch", "re"))
+    assert channel is not None and channel["end"] is not None, "fault interrupt before the channel was taken"
+    capture = pk.parse_fault_capture(await env.read(pk.FAULT_CAPTURE))
+    expected = (pk.FAULT_RANK_DEFICIENT, job.job_id, index)
+    assert capture.valid and capture.key() == expected, f"FAULT_CAPTURE {capture}"
+    beat = channel["end"]
+
+    # Split the figure at the RE packet's last beat, the QRD input and the QRD fault
+    accepted = qrd.accepted.get((job.job_id, index))
+    assert accepted is not None, "fault interrupt before the QRD took the singular channel"
+    decided = qrd.fault_after(accepted)
+    assert decided is not None and decided <= raised, f"no QRD fault between cycles {accepted} and {raised}"
+    figures = {
+        "group": index,
+        "re": received["end"] - beat if received and received["end"] is not None else "-",
+        "qrd": accepted - beat,
+        "rank": decided - accepted,
+        "capture": raised - decided,
+        "latency": raised - beat,
+    }
+    dut._log.info(
+        "RANK_DEFICIENT in group %d: channel taken at cycle %d, interrupt at %d, %d cycles. The RE packet "
+        "ended %s cycles after the channel, the QRD took the group after %d, decided %d cycles later, and "
+        "the interrupt followed %d cycles after that",
+        index, beat, raised, figures["latency"], figures["re"], figures["qrd"], figures["rank"], figures["capture"],
+    )  # fmt: skip
+    await env.drain()
+    await env.check_registers()
+    return figures
+
+
+@cocotb.test()
+async def fault_capture_rank_deficient_worst(dut):
+    # The worst point of make rank-sweep
+    env = await start(dut)
+
+    async def body():
+        figures = await rank_deficient_capture(env, QrdProbe(dut), **RANK_WORST)
+        assert figures["latency"] <= FAULT_BOUND, f"captured {figures['latency']} cycles after the channel's last beat"
+
+    await env.run(body(), 60000)
+
+
+# Rank sweep, run by make rank-sweep and not by make test
+
+
+async def restart(env):
+    """Reset the block and forget every earlier frame and error."""
+    await env.reset()
+    env.errors.clear()
+    env.violations.clear()
+    await env.load_tables()
+
+
+@cocotb.test()
+async def rank_sweep(dut):
+    points = sweep_points(os.environ.get("PMD_RANK_POINTS", ""), RANK_SWEEP_FIELDS)
+    env = await start(dut)
+    qrd = QrdProbe(dut)
+    dut._log.info("rank sweep: cycles from the handshake of the channel packet's last beat")
+
+    async def measure(point):
+        await restart(env)
+        figures = await rank_deficient_capture(env, qrd, **point)
+        assert not env.violations, f"violation: {env.violations[0]}"
+        return figures
+
+    def limit_of(point):
+        interval = 2 * int(TARGET_CYCLES_PER_RE) if point["k"] > 8 else int(TARGET_CYCLES_PER_RE)
+        return 4 * point["groups"] * point["rbs"] * pk.RES_PER_RB * interval + 20000
+
+    columns = ("rbs", "k", "modulation", "position", "groups", "layers")
+    shown = ("group", "re", "qrd", "rank", "capture", "latency")
+    _, failures = await sweep(dut._log, points, columns, shown, measure, limit_of, FAULT_BOUND)
+    assert not failures, f"{len(failures)} of {len(points)} points failed or missed the bound, first {failures[0]}"
+
+
 # Reset
 
 
@@ -1913,6 +2043,7 @@ CASES = {
     "fault_capture_latency": None,
     "fault_capture_y_overflow": None,
     "fault_capture_abort": None,
+    "fault_capture_rank_deficient_worst": None,
     "reset_mid_traffic": None,
     "submit_overflow": None,
     "throughput_64qam": None,
