@@ -306,6 +306,63 @@ three), far faster than the group period. The QRD's input ready comes from its
 own interval counter and slot count, and the normalizer's from its own state, so the
 ingest and normalizer handovers already follow the same rule.
 
+Capture of a singular channel
+-----------------------------
+
+Each QRD column step flags its row when the row's diagonal element of R is below the rank
+threshold, and ``pmd_qrd`` raises RANK_DEFICIENT in the cycle after the step of the last
+layer writes the group's last row, whichever row was flagged. The rank decision therefore
+comes a fixed time after the QRD input handshake, 2 cycles less than the QRD latency above.
+The interface specification (Faults) allows 2,000 cycles from the block accepting the
+faulty input. The rank belongs to the whole matrix, so that time starts at the channel's
+last beat, at its R handshake in the CPE and at its ``ch`` stream handshake in the handset.
+The capture latency is the sum of four terms:
+
+* the channel wait, which the channel spends behind other groups on its way to the QRD;
+* ingest and the normalizer, which take the group's channel and RE packets and offer the
+  scaled channel to the QRD;
+* the QRD up to the rank decision;
+* the capture, from the QRD's fault to the FAULT interrupt.
+
+=========================== ============== ============== ==================================
+Term                        Handset        CPE            Points
+=========================== ============== ============== ==================================
+Channel wait                Up to 282      Up to 166      Later groups
+Ingest and normalizer       27 to 103      114 to 246     Singular first group
+QRD to the rank decision    461            1,542          Every point
+Capture                     1              1              Every point
+Worst total                 847            1,823          Worst point
+=========================== ============== ============== ==================================
+
+The figures were measured by ``make rank-sweep RANK_BUILD=hs`` and ``make rank-sweep
+RANK_BUILD=cpe`` over the points that the verification document lists (Capture sweep of a
+singular channel). Every point's latency is split at the QRD input handshake and the QRD's
+fault, read from the QRD checker. Ingest and normalizer is the time from the channel's last
+beat to the QRD input of a singular first group, which waits for nothing, and the channel
+wait of a later group is the rest of that time. Neither the modulation nor K within its rate class (1 to 8, 9 to 16) changes any
+figure. ``make test`` measures the worst totals again in
+``test_top_hs[fault_capture_rank_deficient_worst]`` (4-RB groups, 2 layers, K=16) and
+``test_top_cpe[fault_capture_rank_deficient_worst]`` (2-RB groups, 2 layers, K=16, read
+latency 0).
+
+Ingest closes a group, and the normalizer takes it, only after the group's RE packet, so
+the ingest and normalizer term grows with the group size. In the CPE it also grows with the
+read latency at 3 and 4 RBs, because an RE packet of that size is larger than the RE stream
+buffer and takes more than one read round trip (246 cycles at 4 RBs and read latency 128).
+
+In the CPE a channel is read only while fewer than two channels are on their way to the QRD
+(CPE DMA read side), so it waits at most for the group ahead of it and for the QRD's next
+interval. The wait is longest when the read is shortest. The worst, 166 cycles, is with 2-RB
+groups, 2 layers and read latency 0, from the fourth group of a job on while the QRD is the
+slowest stage, and at K above 8 only until the RE buffer fills and the RE buffer hold delays
+the read instead. At read latency 128 a channel waits 32 cycles at most.
+
+The handset has no such pacing. Ingest takes a group's channel packet as soon as the
+normalizer has released its channel bank, and the group moves on only after its RE packet.
+Once the RE buffer is full, the RE packet enters at the RE path's rate, so the channel waits
+for its own group's REs. The worst wait, 282 cycles, is with 4-RB groups at K above 8, where
+48 REs enter at one every 8 cycles.
+
 RE path rules
 -------------
 
@@ -907,9 +964,23 @@ covers what neither count holds: the beat in the stream's output register, the t
 of ingest's input buffer, an RE whose lanes are part written, and the cycle of the
 register. Without the hold, a channel read with a full RE buffer at K=16 waits in the stream
 buffer for the previous group's REs and in ingest for its own, about 1,250 cycles, before
-the QRD takes it, and with the QRD's own 1,540 cycles RANK_DEFICIENT misses the 2,000-cycle
-capture bound. The hold costs no throughput, because it waits only while the RE buffer is
-nearly full, which it is only when the RE path is the slower side.
+the QRD takes it, and with the QRD's own 1,542 cycles up to the rank decision
+RANK_DEFICIENT misses the 2,000-cycle capture bound. The hold costs no throughput, because
+it waits only while the RE buffer is nearly full, which it is only when the RE path is the
+slower side.
+
+The first burst of a channel packet is also held while ``DMA_CHANNELS_AHEAD`` (2) or more
+channels are on their way to the QRD. The count adds the channel packets queued or being
+sent in the channel stream (``packets`` of ``pmd_dma_stream_if``) to ``channels_held`` of
+``pmd_flush_if``, which ingest registers from its open group, a group in the normalizer and
+the offer waiting at the QRD input. Without this hold the DMA, which reads a 2-RB group in
+about 97 cycles, runs ahead of the QRD, which takes a group every 144, and a channel queues
+behind earlier groups long enough to miss the capture bound. ``make test`` measured 2,055
+cycles in ``test_top_cpe[fault_capture_rank_deficient_2rb]`` before this hold. A channel
+packet sent into an open group is counted twice, which only delays the next read. The capture figures are in Capture of a singular channel. With this hold the CPE
+throughput jobs (2-RB groups, read latency 64) still run at 8.000, 7.994 and 15.983 cycles
+per RE (``make test``, ``test_top_cpe[throughput_lmmse]``, ``[throughput_kbest8]`` and
+``[throughput_kbest16]``).
 
 Each buffer beat gives two stream beats, the low half first. The registered output of the
 buffer RAM holds the beat being sent, and the next RAM read is issued with the handshake of

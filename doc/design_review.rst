@@ -92,13 +92,15 @@ Architecture review
      - high
      - Every fault is captured when it is detected, with per-code counters and an
        interrupt cause. The CPE DMA reads a group's channel only once the RE buffer can
-       take the group's REs, so a channel is never held behind REs on its way to the QRD.
+       take the group's REs, so a channel is never held behind REs on its way to the QRD,
+       and only while fewer than two channels are on their way to the QRD.
      - ``test_top_hs[fault_capture_latency]``, ``test_top_cpe[fault_capture_latency]``
        (BUS_ERROR and RING_FETCH), ``test_top_cpe[fault_capture_y_overflow]``, and
        ``test_top_cpe[fault_capture_rank_deficient]`` (1,753 cycles, with the channel read
-       held for RE buffer room); ``test_dma_read`` channel_paced. With 2-RB groups at K=8,
-       ``test_top_cpe[fault_capture_rank_deficient_2rb]`` measures 2,055 cycles, a known
-       issue
+       held for RE buffer room); ``test_dma_read`` channel_paced.
+       ``test_top_cpe[fault_capture_rank_deficient_2rb]`` (1,803 cycles) and the worst
+       points of ``make rank-sweep``, ``test_top_cpe[fault_capture_rank_deficient_worst]``
+       (1,823) and ``test_top_hs[fault_capture_rank_deficient_worst]`` (847)
    * - DR11
      - Two CORDIC micro-rotations per stage miss the clock, and a chained column step at
        one per stage exceeds the group period.

@@ -488,7 +488,9 @@ Ingest therefore never waits for RE buffer room between the read of a channel an
 of its group's RE packet, and a channel reaches the QRD soon after it is read, whatever
 the RE rate. With a slow detector (K=16) the channel read waits instead, and the wait
 costs no throughput, because the RE buffer holds far more REs than one read latency
-covers.
+covers. A channel matrix is also read only while fewer than two channel matrices whose
+reads have been issued are still to be taken by the QRD, which takes one every 144 cycles,
+so a channel never queues behind more than one other group on its way to the QRD.
 
 An error response on any beat of a group's reads makes the group BUS_ERROR. The failing
 beat's data is replaced by zero and the packet is passed on whole, and the group then

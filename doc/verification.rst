@@ -464,6 +464,10 @@ Case                                     Purpose
 ``fault_capture_y_overflow``             One received sample that overflows after the exponent
                                          shift, in the last RE of the last of eight K=16 groups of
                                          4 RBs, captured within 2,000 cycles of its beat's handshake
+``fault_capture_rank_deficient_worst``   The worst point of the rank sweep (below): a singular
+                                         channel with sigma 1 in the last of 24 K=16 groups of 4 RBs
+                                         at 2 layers, captured within 2,000 cycles of the handshake
+                                         of the channel packet's last beat
 ``reset_mid_traffic``                    Reset with traffic on every port, then an access and a
                                          beat in the first cycle after reset (DR8)
 ``submit_overflow``                      Submit with four slots taken (DR9)
@@ -528,110 +532,111 @@ LLR line of its group, that no LLR line of a group is issued after its status bl
 that ``rready`` and ``bready`` are high out of reset. A group of an aborted job may close
 early, so its status block needs only the responses of the LLR lines issued by then.
 
-===================================== ===============================================================
-Case                                  Purpose
-===================================== ===============================================================
-``register_map``                      ID, BUILD, ring register fields and reset values, unmapped
-                                      addresses, completion interrupt
-``random_qpsk``, ``random_16qam``,    Random jobs of 1 to 8 layers, K of 1, 8, 9 and 16, both
-``random_64qam``                      detectors, 2 to 4 RBs, labels, thresholds, gain and clip on
-                                      Kronecker channels, over APB (QPSK) or the ring, with read
-                                      latency 4, 24 or 64 and 30 % throttling on every channel
-``singular_channel``,                 Corner cases of the fault table at 8x8, each followed by a
-``sigma_zero``,                       clean 8-layer job
+====================================== ===============================================================
+Case                                   Purpose
+====================================== ===============================================================
+``register_map``                       ID, BUILD, ring register fields and reset values, unmapped
+                                       addresses, completion interrupt
+``random_qpsk``, ``random_16qam``,     Random jobs of 1 to 8 layers, K of 1, 8, 9 and 16, both
+``random_64qam``                       detectors, 2 to 4 RBs, labels, thresholds, gain and clip on
+                                       Kronecker channels, over APB (QPSK) or the ring, with read
+                                       latency 4, 24 or 64 and 30 % throttling on every channel
+``singular_channel``,                  Corner cases of the fault table at 8x8, each followed by a
+``sigma_zero``,                        clean 8-layer job
 ``zero_energy_layer``,
 ``saturated_inputs``
-``y_overflow_groups``                 Received samples at full scale on groups of 8 and 1 layers,
-                                      so that every group raises Y_OVERFLOW and both INPUT_SAT events
-``identical_peds``                    K-best with every candidate of a level at the same PED
-                                      (orthogonal channel, no received signal)
-``kbest_fast_then_slow``              A 16-group K=8 job and a K=16 job behind it, long enough that
-                                      the first K=16 RE enters the tree right behind the last K=8 RE
-``selector_full``                     A 48-group job of 8-layer 2-RB groups read at full rate, in
-                                      which the selector holds two groups for the R inversion
-``qrd_slots_full``                    11 jobs of 2-RB groups read at full rate, each aborted once
-                                      the next is read, until the QRD holds 16 groups, then a
-                                      job that runs whole (see Cover points)
-``kbest_abort_k_change``              Running K=16 job and the K=8 job behind it aborted while no
-                                      write response returns, then a job with K=4 (DR2, DR9)
-``abort_queued``                      Queued job aborted while reads are held, nothing read for it
-``abort_running_reads_outstanding``   Running job aborted with group reads outstanding at read
-                                      latency 128, no read for it from 4 cycles after the write
-``abort_while_writing``               Running job aborted once its first group is in memory and the
-                                      second group's LLR bursts have begun
-``abort_flush_channel_packet``        Running job of 4-RB groups aborted inside channel packet 0 while
-                                      the read data of its begun packets is held. Its record is
-                                      popped, a job with the same ID is submitted and the data is
-                                      then released. The case repeats with another ID
-``abort_flush_re_packet``             The same, aborted inside RE packet 0
-``abort_flush_between_groups``        The same, aborted once group 0 is read whole
-``abort_drained_read_error``          Error response on a read in flight at an abort, captured as
-                                      BUS_ERROR of the group read, which no group carries
-``abort_held_re_buffer_full``         Every write response held until the RE buffer has no room
-                                      for another group, then the job of 40 one-layer QPSK groups
-                                      is aborted between groups, with the next group's channel not
-                                      read. A job with the same ID follows
-``abort_held_unissued_reads``         The same with 4-RB groups, whose RE packets are larger than
-                                      the DMA's RE stream buffer
-``abort_held_context_wait``           The same with a read error on every group, so that all 32
-                                      contexts are held and a read group waits for one at the abort
-``completion_after_last_response``    No record or interrupt while the last status block's response
-                                      is held, an abort then is not found, and a late error
-                                      response on the last LLR burst gives BUS_ERROR (DR7)
-``read_errors``                       Error responses on a channel buffer and an RE buffer
-``write_errors``                      Error responses on an LLR burst and on a status block
-``descriptor_read_error``             Ring halt, RING_FETCH, RING_HALT cause, the same entry read
-                                      again after HALTED is cleared (DR7)
-``fault_capture_latency``             BUS_ERROR on a read and a write, and RING_FETCH, each
-                                      captured within 2,000 cycles of the error response (DR10)
-``fault_capture_y_overflow``          One received sample that overflows after the exponent shift,
-                                      in the last RE of the last of six K=16 groups of 4 RBs,
-                                      captured within 2,000 cycles of the R handshake of its beat
-``fault_capture_rank_deficient``      A singular channel with sigma 1 in the last of sixteen K=16
-                                      groups of 4 RBs, whose read the DMA holds for RE buffer room
-                                      (more than 16 cycles after the burst before it).
-                                      RANK_DEFICIENT must be captured within 2,000 cycles of the R
-                                      handshake of the channel's last beat (DR10)
-``fault_capture_rank_deficient_2rb``  The same bound with the singular channel in the last of
-                                      thirty-two K=8 groups of 2 RBs, the CPE minimum, where ingest
-                                      takes a group faster than the QRD. A known issue (README,
-                                      Known issues)
-``write_bursts_full``                 Every write response held while 8-layer 64-QAM groups leave:
-                                      8 write bursts in flight for 400 cycles, counted at the ports
-                                      and by the AXI checker, and no ninth address offered
-``fault_merge_both_sides``            A data read error and a write error answered so that they
-                                      reach the DMA fault merge in one cycle, and a failing
-                                      descriptor read and a second write error in the next, so that
-                                      both of its fault queues hold a fault
-``ring_wrap_size_1``,                 Ring wrap at both sizes, with placeholders filling the 256
-``ring_wrap_size_256``                entries
-``ring_tail_during_fetch``            RING_TAIL written while a descriptor read is in flight
-``ring_tail_upper_bits``              RING_TAIL written with bits set above the count modulo twice
-                                      RING_SIZE, equal to RING_HEAD and then two entries ahead
-``ring_busy``                         RING_CTRL.BUSY set during a descriptor read and while a
-                                      fetched descriptor waits for a slot, and clear otherwise
-``ring_move``                         RING_HEAD cleared by a write of each base and size register,
-                                      and the ring moved with a descriptor read in flight
-``ring_malformed_descriptor``         Misaligned and duplicate-ID descriptors in the ring
-``submit_meets_ring``                 An APB submit takes the slot that a ring fetch was started
-                                      for, and the ring descriptor enters after a pop
-``ring_duplicate_popped``             A ring descriptor with the ID of the oldest held job waits for
-                                      a slot, and that job's record is popped 3 and 1 cycles before
-                                      the descriptor is offered, in the cycle it is offered and 1, 2
-                                      and 24 cycles after. It enters after the pop and runs as a
-                                      clean job (CR8)
-``halted_clear_meets_fetch_error``    HALTED cleared at 15 cycles around a failing descriptor read,
-                                      the outcome must change once, from halted to read again
-``reset_mid_traffic``                 Reset with read and write bursts outstanding, an APB access in
-                                      the first cycle after it, late responses ignored (DR8)
-``throughput_lmmse``,                 Cycles per RE between the first and last status block
-``throughput_kbest8``,                responses of a 16-group job of 2-RB groups at 8 layers and
-``throughput_kbest16``                64-QAM with read latency 64, against 8 (16 for K=16)
-``lmmse_then_kbest16``                One LMMSE job (64-QAM) over APB and one K=16 job (16-QAM)
-                                      through the ring, two 2-RB groups each at 8 layers, with the
-                                      completion interrupt and RING_HEAD checked, through the ports
-                                      only, so that ``make gate`` can run it on the netlist
-===================================== ===============================================================
+``y_overflow_groups``                  Received samples at full scale on groups of 8 and 1 layers,
+                                       so that every group raises Y_OVERFLOW and both INPUT_SAT events
+``identical_peds``                     K-best with every candidate of a level at the same PED
+                                       (orthogonal channel, no received signal)
+``kbest_fast_then_slow``               A 16-group K=8 job and a K=16 job behind it, long enough that
+                                       the first K=16 RE enters the tree right behind the last K=8 RE
+``selector_full``                      A 48-group job of 8-layer 2-RB groups read at full rate, in
+                                       which the selector holds two groups for the R inversion
+``qrd_slots_full``                     11 jobs of 2-RB groups read at full rate, each aborted once
+                                       the next is read, until the QRD holds 16 groups, then a
+                                       job that runs whole (see Cover points)
+``kbest_abort_k_change``               Running K=16 job and the K=8 job behind it aborted while no
+                                       write response returns, then a job with K=4 (DR2, DR9)
+``abort_queued``                       Queued job aborted while reads are held, nothing read for it
+``abort_running_reads_outstanding``    Running job aborted with group reads outstanding at read
+                                       latency 128, no read for it from 4 cycles after the write
+``abort_while_writing``                Running job aborted once its first group is in memory and the
+                                       second group's LLR bursts have begun
+``abort_flush_channel_packet``         Running job of 4-RB groups aborted inside channel packet 0 while
+                                       the read data of its begun packets is held. Its record is
+                                       popped, a job with the same ID is submitted and the data is
+                                       then released. The case repeats with another ID
+``abort_flush_re_packet``              The same, aborted inside RE packet 0
+``abort_flush_between_groups``         The same, aborted once group 0 is read whole
+``abort_drained_read_error``           Error response on a read in flight at an abort, captured as
+                                       BUS_ERROR of the group read, which no group carries
+``abort_held_re_buffer_full``          Every write response held until the RE buffer has no room
+                                       for another group, then the job of 40 one-layer QPSK groups
+                                       is aborted between groups, with the next group's channel not
+                                       read. A job with the same ID follows
+``abort_held_unissued_reads``          The same with 4-RB groups, whose RE packets are larger than
+                                       the DMA's RE stream buffer
+``abort_held_context_wait``            The same with a read error on every group, so that all 32
+                                       contexts are held and a read group waits for one at the abort
+``completion_after_last_response``     No record or interrupt while the last status block's response
+                                       is held, an abort then is not found, and a late error
+                                       response on the last LLR burst gives BUS_ERROR (DR7)
+``read_errors``                        Error responses on a channel buffer and an RE buffer
+``write_errors``                       Error responses on an LLR burst and on a status block
+``descriptor_read_error``              Ring halt, RING_FETCH, RING_HALT cause, the same entry read
+                                       again after HALTED is cleared (DR7)
+``fault_capture_latency``              BUS_ERROR on a read and a write, and RING_FETCH, each
+                                       captured within 2,000 cycles of the error response (DR10)
+``fault_capture_y_overflow``           One received sample that overflows after the exponent shift,
+                                       in the last RE of the last of six K=16 groups of 4 RBs,
+                                       captured within 2,000 cycles of the R handshake of its beat
+``fault_capture_rank_deficient``       A singular channel with sigma 1 in the last of sixteen K=16
+                                       groups of 4 RBs, whose read the DMA holds for RE buffer room
+                                       (more than 16 cycles after the burst before it).
+                                       RANK_DEFICIENT must be captured within 2,000 cycles of the R
+                                       handshake of the channel's last beat (DR10)
+``fault_capture_rank_deficient_2rb``   The same bound with the singular channel in the last of
+                                       thirty-two K=8 groups of 2 RBs, the CPE minimum, where the
+                                       DMA reads a group faster than the QRD takes one
+``fault_capture_rank_deficient_worst`` The worst point of the rank sweep (below): the last of four
+                                       K=16 groups of 2 RBs at 2 layers, read latency 0
+``write_bursts_full``                  Every write response held while 8-layer 64-QAM groups leave:
+                                       8 write bursts in flight for 400 cycles, counted at the ports
+                                       and by the AXI checker, and no ninth address offered
+``fault_merge_both_sides``             A data read error and a write error answered so that they
+                                       reach the DMA fault merge in one cycle, and a failing
+                                       descriptor read and a second write error in the next, so that
+                                       both of its fault queues hold a fault
+``ring_wrap_size_1``,                  Ring wrap at both sizes, with placeholders filling the 256
+``ring_wrap_size_256``                 entries
+``ring_tail_during_fetch``             RING_TAIL written while a descriptor read is in flight
+``ring_tail_upper_bits``               RING_TAIL written with bits set above the count modulo twice
+                                       RING_SIZE, equal to RING_HEAD and then two entries ahead
+``ring_busy``                          RING_CTRL.BUSY set during a descriptor read and while a
+                                       fetched descriptor waits for a slot, and clear otherwise
+``ring_move``                          RING_HEAD cleared by a write of each base and size register,
+                                       and the ring moved with a descriptor read in flight
+``ring_malformed_descriptor``          Misaligned and duplicate-ID descriptors in the ring
+``submit_meets_ring``                  An APB submit takes the slot that a ring fetch was started
+                                       for, and the ring descriptor enters after a pop
+``ring_duplicate_popped``              A ring descriptor with the ID of the oldest held job waits for
+                                       a slot, and that job's record is popped 3 and 1 cycles before
+                                       the descriptor is offered, in the cycle it is offered and 1, 2
+                                       and 24 cycles after. It enters after the pop and runs as a
+                                       clean job (CR8)
+``halted_clear_meets_fetch_error``     HALTED cleared at 15 cycles around a failing descriptor read,
+                                       the outcome must change once, from halted to read again
+``reset_mid_traffic``                  Reset with read and write bursts outstanding, an APB access in
+                                       the first cycle after it, late responses ignored (DR8)
+``throughput_lmmse``,                  Cycles per RE between the first and last status block
+``throughput_kbest8``,                 responses of a 16-group job of 2-RB groups at 8 layers and
+``throughput_kbest16``                 64-QAM with read latency 64, against 8 (16 for K=16)
+``lmmse_then_kbest16``                 One LMMSE job (64-QAM) over APB and one K=16 job (16-QAM)
+                                       through the ring, two 2-RB groups each at 8 layers, with the
+                                       completion interrupt and RING_HEAD checked, through the ports
+                                       only, so that ``make gate`` can run it on the netlist
+====================================== ===============================================================
 
 ``PMD_SOAK`` lengthens the random and throughput cases. An aborted running job is
 checked against the Abort rules from what it wrote, because which of its groups were read
@@ -679,23 +684,90 @@ is 15 cycles longer.
 The CPE figures below were measured by ``make test`` (``test_top_cpe``) on the default seed.
 The throughput jobs have 16 groups of 2 RBs at 8 layers and 64-QAM, and read latency 64.
 
-==================================================== ==================================== ======== ========
-Quantity                                             Case                                 Target   Measured
-==================================================== ==================================== ======== ========
-Cycles per RE, LMMSE                                 ``throughput_lmmse``                 8        8.000
-Cycles per RE, K-best K=8                            ``throughput_kbest8``                8        7.994
-Cycles per RE, K-best K=16                           ``throughput_kbest16``               16       15.983
-Cycles from a read error response to its capture     ``fault_capture_latency``            2,000    4
-Cycles from a write error response to its capture    ``fault_capture_latency``            2,000    3
-Cycles from a descriptor read error to RING_FETCH    ``fault_capture_latency``            2,000    9
-Cycles from an overflowing sample's R beat, K=16     ``fault_capture_y_overflow``         2,000    121
-Cycles from a singular channel's last R beat, K=16   ``fault_capture_rank_deficient``     2,000    1,753
-Cycles from the same beat, K=8, 2-RB groups          ``fault_capture_rank_deficient_2rb`` 2,000    2,055
-==================================================== ==================================== ======== ========
+==================================================== ====================================== ======== ========
+Quantity                                             Case                                   Target   Measured
+==================================================== ====================================== ======== ========
+Cycles per RE, LMMSE                                 ``throughput_lmmse``                   8        8.000
+Cycles per RE, K-best K=8                            ``throughput_kbest8``                  8        7.994
+Cycles per RE, K-best K=16                           ``throughput_kbest16``                 16       15.983
+Cycles from a read error response to its capture     ``fault_capture_latency``              2,000    4
+Cycles from a write error response to its capture    ``fault_capture_latency``              2,000    3
+Cycles from a descriptor read error to RING_FETCH    ``fault_capture_latency``              2,000    9
+Cycles from an overflowing sample's R beat, K=16     ``fault_capture_y_overflow``           2,000    121
+Cycles from a singular channel's last R beat, K=16   ``fault_capture_rank_deficient``       2,000    1,753
+Cycles from the same beat, K=8, 2-RB groups          ``fault_capture_rank_deficient_2rb``   2,000    1,803
+Cycles from the same beat, worst point of the sweep  ``fault_capture_rank_deficient_worst`` 2,000    1,823
+==================================================== ====================================== ======== ========
 
 The whole CPE file, build included, took 1,467 seconds on one worker of a shared machine,
 in a run in which the ``abort_flush`` cases waited 20,000 cycles for the record instead of
 the 4,000 they wait now.
+
+Capture sweep of a singular channel
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make rank-sweep RANK_BUILD=cpe`` (or ``hs``) runs the cocotb test ``rank_sweep`` of the
+top's test file through ``dv/tests/top/rank_sweep.py``, outside ``make test``. Each point
+is one K-best job, started from a reset, with sigma 1 and one singular channel, and the
+test prints one line per point as it runs. The line gives the RANK_DEFICIENT capture
+latency from the channel's last beat (its R handshake in the CPE, its stream handshake in
+the handset), split at ingest's handshakes of the group's packets, at the QRD input
+handshake and at the QRD's fault, which the test reads from the bound ingest and QRD
+checkers. Every point compares its LLRs, status, records and registers with the model. A
+point fails when it runs past its own cycle watchdog, fails a check or measures more than
+2,000 cycles, and the test fails if any point fails. The stimulus is drawn again, up to 8
+times, while the model finds any fault other than RANK_DEFICIENT of the singular group.
+
+``RANK_POINTS`` holds crosses of field lists, separated by semicolons, for example
+``"rbs=2 k=1-16 position=middle,3 latency=0"``. A field left out takes its list from
+``RANK_SWEEP_FIELDS`` in the test file, and an empty ``RANK_POINTS`` runs those lists
+alone: 2, 3 and 4 RBs, read latency 8, 64 and 128, the three modulations, the first,
+middle and last group, K of 1, 8, 9 and 16, 32 groups and 8 layers in the CPE (324
+points), and 1 to 4 RBs, the three modulations, the same groups and K, 48 groups and 4
+layers in the handset (144 points). The memory answers with no random stalls and a write
+latency of 4, and the LLR stream of the handset is always ready.
+
+These runs were made on the default seed, and every point passed:
+
+.. code-block:: text
+
+    make rank-sweep RANK_BUILD=cpe
+    make rank-sweep RANK_BUILD=cpe RANK_POINTS="
+      rbs=2 latency=0 layers=2 modulation=2 position=middle,last k=1-16;
+      rbs=2 latency=0 layers=2 modulation=2 k=8 position=1-30;
+      rbs=2 k=8 modulation=2 position=middle latency=0,1,2,4,8,16,32,64,128 layers=2,4,8;
+      rbs=2 k=8 latency=0 layers=2 modulation=0,1 position=middle;
+      rbs=3,4 k=8,16 modulation=2 latency=0,128 layers=2 position=first,middle,last;
+      rbs=2 k=8,16 modulation=2 latency=0 layers=2 groups=96 position=last;
+      rbs=4 k=16 modulation=2 latency=128 groups=64 position=last"
+    make rank-sweep RANK_BUILD=hs
+    make rank-sweep RANK_BUILD=hs RANK_POINTS="
+      rbs=4 k=1-16 modulation=2 layers=2 groups=24 position=last;
+      rbs=1-4 k=8,16 modulation=2 layers=2,3 position=first,middle,last;
+      rbs=1,4 k=16 modulation=2 layers=2 position=1,2,4,8,12,16,20,32,40,44;
+      rbs=1,4 k=16 modulation=2 layers=2 groups=96 position=middle,last"
+
+The crosses are shown one to a line, and ``RANK_POINTS`` takes them on one line.
+
+======= ====== ====== ======== ===========================================================
+Build   Run    Points Worst    Worst points
+======= ====== ====== ======== ===========================================================
+CPE     First  324    1,803    2 RBs, read latency 8, the middle group at every K and the
+                               last group at K up to 8
+CPE     Second 118    1,823    2 RBs, 2 layers, read latency 0, every K, from the fourth
+                               group on (the last group of 32 at K up to 8 only)
+Handset First  144    843      4 RBs, K 9 to 16, the middle and last group
+Handset Second 88     847      4 RBs, 2 layers, K 9 to 16, every group measured from the
+                               seventeenth on
+======= ====== ====== ======== ===========================================================
+
+The modulation and K within its rate class changed no figure. The wait grows as the read
+of the channel shortens, so the CPE's worst is at the lowest read latency and layer count.
+These were not run: the full cross of every field, K other than 1, 8, 9 and 16 away from
+the worst points, a memory with random stalls or another write latency, and LLR
+backpressure, under which the bound of the interface specification does not hold. The
+CPE runs took 60 and 15 minutes and the handset runs 11 and 8, builds included, with at
+most one other simulation beside each.
 
 Abort outcomes
 ~~~~~~~~~~~~~~

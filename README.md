@@ -85,6 +85,7 @@ it.
 | `make coverage` | `make test` with line, branch and cover-point coverage, failing below 90 % or on a required cover point not hit |
 | `make mutants` | The mutant table in `dv/mutants` against each row's test, and the equivalence proofs |
 | `make accuracy` | Uncoded BER and LLR scale of the fixed-point model against the float64 model |
+| `make rank-sweep RANK_BUILD=cpe` | RANK_DEFICIENT capture latency of one top over a cross of points (`RANK_POINTS`), outside CI |
 | `make synth SYNTH_TOP=...` | OpenROAD flow synthesis at 425 MHz on ASAP7, with a per-unit area report |
 | `make unit-bits SYNTH_TOP=...` | Bits in flops, adders, multipliers and macros per unit of a top |
 | `make fanout SYNTH_TOP=...` | Nets with the most loads in a synthesized netlist, by RTL name (also run by `make synth`) |
@@ -122,11 +123,13 @@ handset and 192 in the CPE), and a row without one says so.
 | LLR scale against float max-log times the gain, 4x4 and 8x8, every modulation, both detectors, 3 channels, at the BER 1e-3 point and 6 dB above | None set. The test asks for a median ratio of 0.933 to 1.072 and at most 1e-3 of the signs reversed. | 0.9985 to 1.0211, every one of the 72 points | `make accuracy ACCURACY_ARGS="--no-ml --llr-only"`, and a subset in `make test` (`test_llr_scale`) |
 | BER gap to float64 max-log at 1e-3, 4x4, 3 modulations, 2 detectors, 3 channels | 0.3 dB | -0.10 to +0.09 dB | `make accuracy ACCURACY_ARGS="--build hs"` |
 | The same for the 8x8 model | 0.3 dB | -0.04 to +0.14 dB | `make accuracy ACCURACY_ARGS="--build cpe --no-ml"` |
-| Fault capture after the faulty input, handset, worst case measured | 2,000 cycles | 571 | `make test` (`test_top_hs[fault_capture_latency]`) |
+| Fault capture after the faulty input, handset, one fault of each class, worst | 2,000 cycles | 571 | `make test` (`test_top_hs[fault_capture_latency]`) |
 | Capture of a received-sample overflow in the last RE, K=16, 4-RB groups, handset / CPE | 2,000 cycles | 14 / 121 | `make test` (`test_top_hs[fault_capture_y_overflow]`, `test_top_cpe[fault_capture_y_overflow]`) |
 | Capture of read BUS_ERROR, write BUS_ERROR and RING_FETCH after the error response | 2,000 cycles | 4 / 3 / 8 | `make test` (`test_top_cpe[fault_capture_latency]`) |
 | Capture of RANK_DEFICIENT after the last beat of a singular channel, CPE, K=16, 4-RB groups, channel read held for RE buffer room | 2,000 cycles | 1,753 | `make test` (`test_top_cpe[fault_capture_rank_deficient]`) |
-| Capture of RANK_DEFICIENT after the last beat of a singular channel, CPE, K=8, 32 groups of 2 RBs | 2,000 cycles | 2,055 (Known issues) | `make test` (`test_top_cpe[fault_capture_rank_deficient_2rb]`) |
+| Capture of RANK_DEFICIENT after the last beat of a singular channel, CPE, K=8, 32 groups of 2 RBs | 2,000 cycles | 1,803 | `make test` (`test_top_cpe[fault_capture_rank_deficient_2rb]`) |
+| Capture of RANK_DEFICIENT after the last beat of a singular channel, CPE, worst of 2 to 4 RBs, K 1 to 16, 3 modulations, read latency 0 to 128, 2 to 8 layers, singular group first to last | 2,000 cycles | 1,823 | `make rank-sweep RANK_BUILD=cpe` (points in the verification document), `make test` (`test_top_cpe[fault_capture_rank_deficient_worst]`) |
+| The same for the handset, 1 to 4 RBs, 2 to 4 layers, from the handshake of the channel packet's last beat | 2,000 cycles | 847 | `make rank-sweep RANK_BUILD=hs`, `make test` (`test_top_hs[fault_capture_rank_deficient_worst]`) |
 | QRD initiation interval, handset / CPE | 48 / 192 cycles | 40 / 144 | `make test` (`test_qrd`) |
 | DMA read side, cycles per 8-layer 2-RB group at read latency 64 / 128 | 192 | 97 / 124 | `make test` (`test_dma_read[sustained_rate]`) |
 | Job queue neither loses nor duplicates a completion, with reset in any cycle | proof | proved (k-induction) | `make formal` |
@@ -263,16 +266,7 @@ The test suite passes with these items open. Each has its reason.
     filled in any test, so `a_push_not_full` of `pmd_dma_write_fifo_checker` is not
     exercised at that FIFO's bound. The cover point `c_full` counts all six FIFOs of a
     build together and is hit by the others.
-19. RANK_DEFICIENT misses the 2,000-cycle capture bound with 2-RB groups, the CPE
-    minimum. `test_top_cpe[fault_capture_rank_deficient_2rb]` (32 groups at 8 layers,
-    64-QAM and K=8, singular channel in the last group) measures 2,055 cycles from the R
-    handshake of the channel's last beat to the FAULT interrupt in `make test`, where it
-    is kept as an expected failure. Ingest takes the channel packet's last beat 263 cycles
-    after that handshake, and the interrupt follows 1,792 cycles later, against the QRD's
-    own latency of 1,540 cycles (microarchitecture document, CPE DMA read side). The rest
-    fits a channel that queues behind earlier groups, because the DMA reads a 2-RB group
-    in about 97 cycles and the QRD takes one every 144.
-20. No CPE top-level case uses up the 3 spare REs of the channel read hold, so
+19. No CPE top-level case uses up the 3 spare REs of the channel read hold, so
     `a_re_payload_room` of `pmd_re_room_checker` is not exercised at the threshold with RE
     beats in flight and no RE read out. A scratch copy whose compare leaves out the RE
     stream's beats fails it in two `abort_held` cases, but a copy with no spare passes
