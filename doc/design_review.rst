@@ -92,13 +92,16 @@ Architecture review
      - high
      - Every fault is captured when it is detected, with per-code counters and an
        interrupt cause. The CPE DMA reads a group's channel only once the RE buffer can
-       take the group's REs, so a channel is never held behind REs on its way to the QRD.
+       take the group's REs, so a channel is never held behind REs on its way to the QRD,
+       and only while fewer than two channels are on their way to the QRD.
      - ``test_top_hs[fault_capture_latency]``, ``test_top_cpe[fault_capture_latency]``
        (BUS_ERROR and RING_FETCH), ``test_top_cpe[fault_capture_y_overflow]``, and
        ``test_top_cpe[fault_capture_rank_deficient]`` (1,753 cycles, with the channel read
        held for RE buffer room); ``test_dma_read`` channel_paced. With 2-RB groups at K=8,
        ``test_top_cpe[fault_capture_rank_deficient_2rb]`` measured 2,055 cycles until the
-       channel reads were paced to the QRD (CB1), and measures 1,803 since
+       channel reads were paced to the QRD (CB1), and measures 1,803 since. The worst points
+       of ``make rank-sweep``: ``test_top_cpe[fault_capture_rank_deficient_worst]`` (1,823)
+       and ``test_top_hs[fault_capture_rank_deficient_worst]`` (847)
    * - DR11
      - Two CORDIC micro-rotations per stage miss the clock, and a chained column step at
        one per stage exceeds the group period.
@@ -640,7 +643,8 @@ are gaps in the CPE top-level cases and were fixed in the testbench.
        document, CPE DMA read side). A channel then waits at most about two QRD intervals.
        The RE rate of every throughput case is unchanged.
      - ``test_top_cpe[fault_capture_rank_deficient_2rb]`` (1,803 cycles at read latency 8),
-       ``[fault_capture_rank_deficient]``, ``[throughput_lmmse]``,
+       ``[fault_capture_rank_deficient_worst]`` (1,823, the worst point of ``make rank-sweep
+       RANK_BUILD=cpe``), ``[fault_capture_rank_deficient]``, ``[throughput_lmmse]``,
        ``[throughput_kbest8]``, ``[throughput_kbest16]``, ``test_dma_read``,
        ``a_channel_count`` in ``pmd_dma_read_burst_checker``
    * - CB2
