@@ -439,6 +439,20 @@ def fault_flags(job, groups, build):
     return [{name for name in names if status["flag_values"][name][group]} for group in range(len(groups))]
 
 
+def draw_singular(rng, job, index, draw, singular, build, tries=8):
+    """A job's groups with group index singular and no other fault in the model, drawn
+    again up to tries times."""
+    for _ in range(tries):
+        groups = draw(rng, job)
+        groups[index : index + 1] = singular(rng, job, groups[index : index + 1])
+        groups = tiny_sigma(rng, job, groups)
+        flags = fault_flags(job, groups, build)
+        others = [(group, flag) for group, flag in enumerate(flags) if group != index and flag]
+        if flags[index] == {"rank_deficient"} and not others:
+            return groups
+    raise AssertionError(f"flags {flags[index]} and {others[:2]} in every draw")
+
+
 def then(*makers):
     def make(rng, job, groups):
         for maker in makers:

@@ -23,7 +23,7 @@ from pmd_env import (
     ApbCycles,
     QrdProbe,
     cycle_now,
-    fault_flags,
+    draw_singular,
     group_position,
     inside,
     model_flags,
@@ -1346,16 +1346,7 @@ async def rank_deficient_capture(env, probes, k, rbs, groups, modulation=2, posi
     )
     index = group_position(position, groups)
 
-    # Draw again if any other fault comes with the singular channel
-    for _ in range(RANK_DRAWS):
-        inputs = draw_groups(env.rng, job)
-        inputs[index : index + 1] = singular(env.rng, job, inputs[index : index + 1])
-        inputs = tiny_sigma(env.rng, job, inputs)
-        flags = fault_flags(job, inputs, "cpe")
-        others = [(group, flag) for group, flag in enumerate(flags) if group != index and flag]
-        if flags[index] == {"rank_deficient"} and not others:
-            break
-    assert flags[index] == {"rank_deficient"} and not others, f"flags {flags[index]} and {others[:2]} in every draw"
+    inputs = draw_singular(env.rng, job, index, draw_groups, singular, "cpe", RANK_DRAWS)
     env.place(job, inputs, near_page_end=False)
 
     # Watch the first and last beats of the singular channel

@@ -16,7 +16,7 @@ from pmd_env import (
     cycle_now,
     describe_mismatch,
     draw_job,
-    fault_flags,
+    draw_singular,
     group_position,
     inside,
     model_flags,
@@ -1539,16 +1539,7 @@ async def rank_deficient_capture(env, qrd, k, rbs, groups, modulation=2, positio
     )
     index = group_position(position, groups)
 
-    # Draw again if any other fault comes with the singular channel
-    for _ in range(RANK_DRAWS):
-        inputs = draw_job(env.rng, job)
-        inputs[index : index + 1] = singular(env.rng, job, inputs[index : index + 1])
-        inputs = tiny_sigma(env.rng, job, inputs)
-        flags = fault_flags(job, inputs, "hs")
-        others = [(group, flag) for group, flag in enumerate(flags) if group != index and flag]
-        if flags[index] == {"rank_deficient"} and not others:
-            break
-    assert flags[index] == {"rank_deficient"} and not others, f"flags {flags[index]} and {others[:2]} in every draw"
+    inputs = draw_singular(env.rng, job, index, draw_job, singular, "hs", RANK_DRAWS)
     await env.submit(job)
     env.send_job(job, inputs)
     keys = env.model.fault_keys()
