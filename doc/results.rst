@@ -390,7 +390,7 @@ The table below gives how far each unit has been laid out.
      - By sub-module: one tree level of each build and the CPE row store routed clean.
        The output path through the selector's first stage (``syn/pmd_qrd_select_syn.sv``,
        71,769 cells and 104 macros) is synthesized only. It has not been laid out, because
-       layouts of 52,000 to 62,000 placed cells peaked at 17 to 20.5 GB here, and the
+       layouts of 52,000 to 62,000 placed cells peaked at 16.0 to 20.5 GB here, and the
        machine has 24 GB
      - ``syn/pmd_qrd_level_syn.sv``, ``syn/pmd_ram_1r1w_syn.sv``
    * - ``pmd_rinv``
@@ -432,9 +432,10 @@ The table below gives how far each unit has been laid out.
      - Whole, through a pin-limited wrapper that shifts the inputs in and folds the outputs
      - ``syn/pmd_select_cpe_syn.sv``
    * - ``pmd_dma``
-     - Whole, through a flat-port wrapper, on the RTL before the channel count. A layout
-       of the RTL with the count was stopped in detailed routing after 46 minutes, when the
-       machine ran out of memory with a second layout beside it (17.7 GB at its peak)
+     - Whole, through a flat-port wrapper, on the RTL before the channel read hold and the
+       channel count. A layout of the RTL with both was stopped in detailed routing after
+       46 minutes, when the machine ran out of memory with a second layout beside it
+       (17.7 GB at its peak)
      - ``syn/pmd_dma_syn.sv``
 
 ``make pnr`` also reports the setup and hold slack at the enable of every ICG cell. The

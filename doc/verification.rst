@@ -719,7 +719,7 @@ Cycles per RE, K-best K=8                            ``throughput_kbest8``      
 Cycles per RE, K-best K=16                           ``throughput_kbest16``                 16       15.983
 Cycles from a read error response to its capture     ``fault_capture_latency``              2,000    4
 Cycles from a write error response to its capture    ``fault_capture_latency``              2,000    3
-Cycles from a descriptor read error to RING_FETCH    ``fault_capture_latency``              2,000    9
+Cycles from a descriptor read error to RING_FETCH    ``fault_capture_latency``              2,000    8
 Cycles from an overflowing sample's R beat, K=16     ``fault_capture_y_overflow``           2,000    121
 Cycles from a singular channel's last R beat, K=16   ``fault_capture_rank_deficient``       2,000    1,753
 Cycles from the same beat, K=8, 2-RB groups          ``fault_capture_rank_deficient_2rb``   2,000    1,803
@@ -1315,8 +1315,10 @@ Step                                 Time     Result
 Packages, disk and tool check        1 s
 ``make lint``, in the background     30 s     PASS
 ``make elab``, in the background     67 s     PASS
-``make coverage`` (6 test jobs)      437 s    423 passed and 1 expected failure (README,
-                                              Known issues), 92.1 % lines, 92.4 %
+``make coverage`` (6 test jobs)      437 s    423 passed and 1 expected failure
+                                              (``fault_capture_rank_deficient_2rb`` of
+                                              the CPE top, which the channel count has
+                                              fixed since), 92.1 % lines, 92.4 %
                                               branches, 155 of 155 required cover points
 ``make mutants``                     303 s    32 killed, 5 proved, 1 waived
 ``make formal``, in the background   175 s    21 tasks PASS, done during the coverage step
@@ -1448,7 +1450,10 @@ required points to 157, and two CPE top points were then listed as open (README,
 issues), which leaves the 155 that the CI run above hit. ``both_detectors_write`` was added
 after that run and makes ``pmd_pack_checker.c_both_detectors_write`` required again in
 ``pmd_top_cpe_tb``, which raises the required points to 156. Run alone with
-``PMD_COVERAGE=1``, it hit the point in 21 cycles.
+``PMD_COVERAGE=1``, it hit the point in 21 cycles. The channel count then added
+``pmd_dma_read_burst_checker.c_channel_count_hold``, required in ``pmd_top_cpe_tb`` and
+``pmd_dma_read_tb``, and the same checker's ``c_reads_full`` was listed as open in
+``pmd_top_cpe_tb``, which leaves 157 required points in the list.
 
 The run times are those of the coverage builds on the shared machine. every_slot_held also
 passed with the CPE parameters (32 s), in a build without coverage. ``y_overflow_groups``
