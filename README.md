@@ -5,7 +5,7 @@ sits between a channel estimator and an LDPC rate-recovery path. For every resou
 group it runs a sorted MMSE-extended QR decomposition, chooses between a K-best list
 sphere detector and an LMMSE detector, and delivers clipped 8-bit max-log LLRs with a
 status word per group. The block is written in SystemVerilog for one 425 MHz clock on
-ASAP7 and ships in two builds that share one core.
+ASAP7 and comes in two builds that share one core.
 
 ```
   handset: ch_t*, re_t* ──────────────────────┐
@@ -50,12 +50,13 @@ ASAP7 and ships in two builds that share one core.
   records, packet matching by job ID with resync, abort by job ID of a queued, started or
   running job, fault capture and per-code counters.
 - Arrays above 4,096 bits on the ASAP7 fakeregfile macros through `pmd_ram_1r1w`, whose
-  macro inputs come from latches open while the clock is low, so that no macro input
-  races its hold window, with simulation models in `dv/macros`. The one-port `pmd_ram_sp` is tested but not used.
+  macro inputs come from latches open while the clock is low, so that every unit layout
+  with macros needed no hold buffer at a macro pin. Simulation models are in
+  `dv/macros`. The one-port `pmd_ram_sp` is tested but not used.
 - Register header for software in `sw/pmd_regs.h`.
 
-The arithmetic is bit-true to the arithmetic specification, and the RTL's LLRs equal
-the NumPy fixed-point model's in `dv/model` in both builds.
+The NumPy fixed-point model in `dv/model` follows the arithmetic specification, and the
+RTL's LLRs and status equal the model's in every top-level case of both builds.
 
 ## Documents
 
@@ -105,22 +106,23 @@ root, so you run the tools from there.
 
 ## Measured results
 
-Each figure names the command that measured it. A target comes from the requirements,
+Each figure names the command that measured it, and a proof row names its tasks, each of
+which `make formal-task/<task>` runs alone. A target comes from the requirements,
 from the interface specification, or from the minimum group period (48 cycles in the
 handset and 192 in the CPE), and a row without one says so.
 
 | Quantity | Target | Measured | Measured by |
 | --- | --- | --- | --- |
-| Handset RE rate, LMMSE, 4 layers, 12-RE groups, 64-QAM and QPSK | 4 cycles per RE | 4.000 | `make test` (`test_top_hs[throughput_64qam]`, `[throughput_qpsk]`) |
+| Handset RE rate from the first to the last status beat of a 40-group job, LMMSE, 4 layers, 12-RE groups, 64-QAM and QPSK | 4 cycles per RE | 4.000 | `make test` (`test_top_hs[throughput_64qam]`, `[throughput_qpsk]`) |
 | Handset RE rate, K-best K=8, 64-QAM | 4 cycles per RE | 4.000 | `make test` (`test_top_hs[throughput_kbest8]`) |
 | Handset RE rate, K-best K=16, 16-QAM | 8 cycles per RE | 8.000 | `make test` (`test_top_hs[throughput_kbest16]`) |
 | Handset RE rate of an LMMSE job straight after a K=16 job | 4 cycles per RE | 4 or less (asserted) | `make test` (`test_top_hs[throughput_kbest16_then_lmmse]`) |
-| CPE RE rate, LMMSE, 8 layers, 64-QAM, 2-RB groups, read latency 64 | 8 cycles per RE | 8.000 | `make test` (`test_top_cpe[throughput_lmmse]`) |
+| CPE RE rate from the first to the last status block response of a 16-group job, LMMSE, 8 layers, 64-QAM, 2-RB groups, read latency 64 | 8 cycles per RE | 8.000 | `make test` (`test_top_cpe[throughput_lmmse]`) |
 | CPE RE rate, K-best K=8, same job | 8 cycles per RE | 7.994 | `make test` (`test_top_cpe[throughput_kbest8]`) |
 | CPE RE rate, K-best K=16, same job | 16 cycles per RE | 15.983 | `make test` (`test_top_cpe[throughput_kbest16]`) |
 | LLRs and status of both tops against the fixed-point model | equal | equal in every top-level case | `make test` (`test_top_hs`, `test_top_cpe`) |
 | LLR slope of the fixed-point model against float max-log, 4x4, every modulation, both detectors, uncorrelated channels | None set. The test asks for slope 1 within 0.05. | 0.999 to 1.003 | `make test` (`test_llr_slope`) |
-| LLR scale against float max-log times the gain, 4x4 and 8x8, every modulation, both detectors, 3 channels, at the BER 1e-3 point and 6 dB above | None set. The test asks for a median ratio of 0.933 to 1.072 and at most 1e-3 of the signs reversed. | 0.9985 to 1.0211, every one of the 72 points | `make accuracy ACCURACY_ARGS="--no-ml --llr-only"`, and a subset in `make test` (`test_llr_scale`) |
+| LLR scale against float max-log times the gain, 4x4 and 8x8, every modulation, both detectors, 3 channels, at the BER 1e-3 point and 6 dB above | None set. The test asks for a median ratio of 0.9333 to 1.0715 and at most 1e-3 of the signs reversed. | 0.9985 to 1.0211, every one of the 72 points | `make accuracy ACCURACY_ARGS="--no-ml --llr-only"`, and a subset in `make test` (`test_llr_scale`) |
 | BER gap to float64 max-log at 1e-3, 4x4, 3 modulations, 2 detectors, 3 channels | 0.3 dB | -0.10 to +0.09 dB | `make accuracy ACCURACY_ARGS="--build hs"` |
 | The same for the 8x8 model | 0.3 dB | -0.04 to +0.14 dB | `make accuracy ACCURACY_ARGS="--build cpe --no-ml"` |
 | Fault capture after the faulty input, handset, one fault of each class, worst | 2,000 cycles | 571 | `make test` (`test_top_hs[fault_capture_latency]`) |
@@ -130,16 +132,16 @@ handset and 192 in the CPE), and a row without one says so.
 | Capture of RANK_DEFICIENT after the last beat of a singular channel, CPE, K=8, 32 groups of 2 RBs, channel reads paced to the QRD | 2,000 cycles | 1,803 | `make test` (`test_top_cpe[fault_capture_rank_deficient_2rb]`) |
 | Capture of RANK_DEFICIENT after the last beat of a singular channel, CPE, worst of 2 to 4 RBs, K 1 to 16, 3 modulations, read latency 0 to 128, 2 to 8 layers, singular group first to last | 2,000 cycles | 1,823 | `make rank-sweep RANK_BUILD=cpe` (points in the verification document), `make test` (`test_top_cpe[fault_capture_rank_deficient_worst]`) |
 | The same for the handset, 1 to 4 RBs, 2 to 4 layers, from the handshake of the channel packet's last beat | 2,000 cycles | 847 | `make rank-sweep RANK_BUILD=hs`, `make test` (`test_top_hs[fault_capture_rank_deficient_worst]`) |
-| QRD initiation interval, handset / CPE | 48 / 192 cycles | 40 / 144 | `make test` (`test_qrd`) |
+| QRD initiation interval, handset / CPE | 48 / 192 cycles | 40 / 144 | `make test` (`test_qrd` back_to_back_interval) |
 | DMA read side, cycles per 8-layer 2-RB group at read latency 64 / 128 | 192 | 97 / 124 | `make test` (`test_dma_read[sustained_rate]`) |
-| Job queue neither loses nor duplicates a completion, with reset in any cycle | proof | proved (k-induction) | `make formal` |
-| DMA write engine retires every group once and in order, read engine routes every beat to its stream, with reset in any cycle | proof | proved (k-induction) | `make formal` |
-| AXI rules of the DMA read and write engines (valid held with a stable payload, burst shape, 4 KB, WLAST, outstanding limits) | proof | proved (k-induction) | `make formal` |
-| AXI read rules of the descriptor ring reader and the read arbiter (descriptor burst, one read at a time, read IDs, payload held until ready, every beat routed once to the unit of its ID) | proof | proved (k-induction, depth 2 and 3) | `make formal` |
-| Abort drain of a DMA stream once its last read is answered, in cycles with `tready` high, RE / channel stream | 257 / 225 cycles | proved (k-induction) | `make formal` |
-| Group contexts: ingest allocates only a free one, in order, and the packer frees only one it holds, with reset in any cycle | proof | proved (k-induction, assume-guarantee at the packer's ports) | `make formal` |
-| Packer drain reads every RE of a group once and in order (only those issued if the group is aborted), and sends all its data beats before its status beat | proof | proved (k-induction, packer table and RE issue modeled) | `make formal` |
-| Cycles from the job queue's last status input of the oldest job to its record push | 5 from the beat leaving the block | 1, proved (k-induction) | `make formal` |
+| Job queue neither loses nor duplicates a completion, with reset in any cycle | proof | proved (k-induction) | `make formal` (`pmd_job_queue.handset`, `.cpe`) |
+| DMA write engine retires every group once and in order, read engine routes every beat to its stream, with reset in any cycle | proof | proved (k-induction) | `make formal` (`pmd_dma_write.prove`, `pmd_dma_read.prove`) |
+| AXI rules of the DMA read and write engines (valid held with a stable payload, burst shape, 4 KB, WLAST, outstanding limits) | proof | proved (k-induction) | `make formal` (`pmd_dma_read.prove`, `pmd_dma_write.axi`) |
+| AXI read rules of the descriptor ring reader and the read arbiter (descriptor burst, one read at a time, read IDs, payload held until ready, every beat routed once to the unit of its ID) | proof | proved (k-induction, depth 2 and 3) | `make formal` (`pmd_dma_ring.prove`, `pmd_dma_arbiter.prove`) |
+| Abort drain of a DMA stream once its last read is answered, in cycles with `tready` high, RE / channel stream | 257 / 225 cycles | proved (k-induction) | `make formal` (`pmd_dma_stream.re`, `.ch`) |
+| Group contexts: ingest allocates only a free one, in order, and the packer frees only one it holds, with reset in any cycle | proof | proved (k-induction, assume-guarantee at the packer's ports) | `make formal` (`pmd_normalize.prove`, `pmd_pack.prove`) |
+| Packer drain reads every RE of a group once and in order (only those issued if the group is aborted), and sends all its data beats before its status beat | proof | proved (k-induction, packer table and RE issue modeled) | `make formal` (`pmd_pack_order.prove`) |
+| Cycles from the job queue's last status input of the oldest job to its record push | 5 from the beat leaving the block | 1, proved (k-induction) | `make formal` (`pmd_job_queue.handset`, `.cpe`) |
 | Line and branch coverage of `rtl/` | 90 % | 92.1 % lines, 92.4 % branches | `make coverage` |
 | Checker cover points required in their builds by `dv/cover_points.csv` | every one hit | 157 of 157 | `make coverage` |
 | Mutants killed or proved equivalent, 38 rows (32 core, 6 DMA) | at most 2 waived | 32 killed, 5 proved, 1 waived | `make mutants` |
@@ -153,105 +155,103 @@ configuration and SDC in `syn/`.
 
 The test suite passes with these items open. Each has its reason.
 
-1. No full top has been laid out, and some units have been laid out only in part or not
-   yet (results document, Layout). Routed clean, with no DRC violation and positive slack
-   at both corners: the selector of both builds (the CPE's through a pin-limited wrapper,
-   because its ports do not fit its die), the register file with the job queue, the RE
-   issue, `pmd_mve`, `pmd_dma`, `pmd_lmmse_llr`, `pmd_list_llr`, `pmd_pack`, a
-   `pmd_ram_1r1w` of 256 x 128, the K-best clock gate, a QRD tree level of each build and
-   the row store, the K-best expander, sorter engine and row store (also behind the clock
-   gate), and the R inversion's back substitution, filter and scale. The `pmd_dma` layout
-   is of the RTL before the channel read hold and the channel count, which add two
-   compares to the read burst issue. A layout of the current `pmd_dma` was stopped in
-   detailed routing when the machine ran out of memory with a second layout beside it.
-   Detailed routing of about 50,000 cells takes 16 to 20 GB here, so these units are laid
-   out one at a time. Two layouts of `pmd_ingest` through its test top (40,566 cells) did
-   not finish, for memory and for time. Its packet reader with the RE buffer routed clean
-   at the CPE's size through `syn/pmd_ingest_reader_syn.sv`, and its normalizer is
-   synthesized only (`syn/pmd_normalize_syn.sv`).
-   Both tops meet setup and hold at both corners before placement only, with ideal
-   clocks and no clock uncertainty set in any run. These paths have therefore been timed
-   before placement only, each through a wrapper at the CPE's size (results document,
-   Synthesis of units): the QRD's R, Q1H and permutation, which go from the row-store
-   macro outputs through the permutation select into the selector's first stage with no
-   flop between (+637.6 ps, 71,769 cells), the CPE's K-best expander of level 0 (+673.8
-   ps), the R inversion's own logic with its input stage (+482.4 ps, 67,785 cells) and the
-   normalizer (+818.1 ps). The QRD output path and R inversion wrappers are larger than
-   any layout that has fit in the 24 GB of this machine.
-2. The K-best row stores run on the gated K-best clock and are written from flops of the
-   R inversion on the free-running clock, through a 16 x 16 pivot square with no register
-   after it, so the hold check at their input latches depends on the clock gate's
-   insertion delay. The row store of layer 0 behind the gate, with that write word, routed
-   clean at both corners (results document, Layout), with the latch inputs at +31.5 ps
-   hold at the fast corner and no hold buffer. The gate there drives 350 registers
-   and 8 macro clock pins, far fewer than in the whole K-best unit, so the balance of the
-   two clock trees must be checked again when that unit is laid out whole.
-3. The macro models in `dv/macros` return the old word when a read meets a write of the
-   same word, which the macros' Liberty views leave undefined, so the RAM checker fails a
-   simulation in which a `pmd_ram_1r1w` reads, out of reset, the word that it writes in the
-   same cycle. At the first reset edge the enables still hold their power-up values and
-   such a read can happen, but its data are discarded (Storage in the microarchitecture
-   document). The units also rely on a macro's read data holding until the next read
-   (`pmd_lmmse_llr` reads one store word for several layers, and the packer's drain holds
-   a read word until it is taken). The macro models and the flop mapping hold it, but the
-   macros' Liberty views do not state it, so the macros that are finally used must be
-   checked for it. Arrays of 4,096 bits or fewer stay in flops.
-4. Area is far above the review's estimate (303,188 um^2 for the handset, 507,129 um^2
-   for the CPE), and 61 % of the handset's bits in flops are in the K-best levels (results
-   document, Area by unit). Every item without a throughput reason that the
-   microarchitecture document lists has been cut. The last but one, the layer count and
-   modulation in the RE tag, saved 368 bits in flops in the handset and 373 in the CPE
-   (`make unit-bits` with `SYNTH_TOP=pmd_top_hs` and `pmd_top_cpe`).
+1. No full top has been laid out (results document, Layout). Routed clean, with no router
+   DRC violation and positive setup and hold slack at both corners, are the selector of
+   both builds (the CPE's through a pin-limited wrapper, because its ports do not fit its
+   die), the register file with the job queue, the RE issue, `pmd_mve`, `pmd_dma`,
+   `pmd_lmmse_llr`, `pmd_list_llr`, `pmd_pack`, a `pmd_ram_1r1w` of 256 x 128, the K-best
+   clock gate, a QRD tree level of each build and the QRD row store, the K-best expander,
+   sorter engine and row store (also behind the clock gate), the R inversion's back
+   substitution, filter and scale, and ingest's packet reader with the RE buffer at the
+   CPE's size (`syn/pmd_ingest_reader_syn.sv`). The `pmd_dma` layout is of the RTL before the
+   channel read hold and the channel count, which add two compares to the read burst
+   issue. Layouts of 52,000 to 62,000 placed cells peaked at 16.0 to 20.5 GB on this
+   24 GB machine, so they run one at a time. A layout of the current `pmd_dma` was stopped
+   in detailed routing when memory ran out beside a second layout, and two layouts of
+   `pmd_ingest` through its test top (40,566 cells) did not finish, one for memory and one
+   for time. These parts are timed before placement only, through wrappers at the CPE's
+   size (results document, Synthesis of units): the QRD's R, Q1H and permutation from the
+   row-store macro outputs through the permutation select into the selector's first
+   stage, with no flop between (+637.6 ps, 71,769 cells), the R inversion's own logic with
+   its input stage (+482.4 ps, 67,785 cells), ingest's normalizer (+818.1 ps) and the
+   CPE's K-best expander of level 0 (+673.8 ps). The first two wrappers are larger than
+   any layout that has fit in 24 GB. Both tops meet setup and hold at both corners before
+   placement only, with ideal clocks, and no run sets a clock uncertainty.
+2. The K-best row stores are on the gated clock but are written from R inversion flops on
+   the free-running clock, through a 16 x 16 pivot square with no register after it, so
+   hold at their input latches depends on the clock gate's insertion delay. Behind the
+   gate, the row store of layer 0 routed clean with +31.5 ps of hold at the latch inputs at
+   the fast corner and no hold buffer (`make pnr SYNTH_TOP=pmd_kbest_rows_gate_syn`). The
+   gate there drives 350 registers and 8 macro clock pins, far fewer than in the whole
+   K-best unit, so the clock trees must be checked again when that unit is laid out.
+3. The macros' Liberty views do not state that read data hold until the next read, which
+   the units rely on (`pmd_lmmse_llr` reads one store word for several layers, and the
+   packer's drain holds a read word until it is taken), so the macros that are finally
+   used must be checked for it. The views also leave a read of the word being written
+   undefined. The models in `dv/macros` hold the data and return the old word, as the flop
+   mapping does, and out of reset the RAM checker fails a simulation in which a
+   `pmd_ram_1r1w` reads the word that it writes. At the first reset edge the enables still
+   hold power-up values and such a read can happen, but its data are discarded (Storage in
+   the microarchitecture document). Arrays of 4,096 bits or fewer stay in flops.
+4. The area, 303,188 um^2 for the handset and 507,129 um^2 for the CPE, is far above the
+   design review's estimate, which no document records, and the K-best levels hold 61 % of
+   the handset's bits in flops (results document, Area by unit). Every item without a
+   throughput reason that the microarchitecture document lists has been cut. The last but
+   one, the layer count and modulation in the RE tag, saved 368 bits in flops in the
+   handset and 373 in the CPE (`make unit-bits` with `SYNTH_TOP=pmd_top_hs` and
+   `pmd_top_cpe`).
 5. Constants do not cross the module boundaries that `make synth` keeps, so a `DMA`
-   parameter leaves the DMA logic out of the handset's units (the last cut, in the job
-   queue and normalizer, saved 10 bits in flops, `make unit-bits SYNTH_TOP=pmd_top_hs`).
-   The handset job queue then relies on the packer reporting a job's last status in the
-   cycle after that beat's handshake, which its checker asserts and the handset proof of
-   `make formal` assumes.
-6. Thirteen cover points are open and printed on every run without failing it: the RAM
-   checker's read in the cycle after a write, in every build but the RAM benches, and in
-   the CPE top a full RE buffer, which the channel read hold should now prevent, and 8
-   reads in flight, which the channel count no longer lets the reads reach. Both
-   detectors writing the packer's reorder buffer in one cycle is required again in the
-   CPE top: `test_top_cpe[both_detectors_write]` reaches it across the gap before a
-   job's second group, and fails if the latencies move it again. The MVE
-   reading a group's parameters in the cycle after their broadcast (both tops) and the QRD
-   holding 16 groups (handset) are listed as unreachable from bounds, not from a proof,
-   and `test_top_cpe[qrd_slots_full]` fills the QRD with no margin (verification document,
-   Cover points).
-7. Five mutants are proved equivalent by eqy at reduced array sizes (NR 2 and NT_MAX 2 or
-   4), and each proof file says why these are enough. M31 is waived, because a proof over
-   a whole K-best level does not finish in CI time. A waived or proved mutant runs the
-   handset tests only.
+   parameter leaves the DMA logic out of the handset's units. The last cut, in the job
+   queue and normalizer, saved 10 bits in flops (`make unit-bits SYNTH_TOP=pmd_top_hs`).
+   Without that logic the handset job queue relies on the packer reporting a job's last
+   status in the cycle after that beat's handshake. Its checker asserts this in every
+   simulation, and the handset task of the job queue proof assumes it.
+6. Thirteen cover points are open in `dv/cover_points.csv` and printed on every run
+   without failing it: the RAM checker's read in the cycle after a write, in the 11 builds
+   other than the RAM benches, and at the CPE top a full RE buffer, which the channel read
+   hold should prevent, and 8 reads in flight, which the channel count no longer lets the
+   reads reach. The MVE reading a group's parameters in the cycle after their broadcast
+   (both tops), and in the handset the QRD holding 16 groups, the R inversion holding
+   three and the selector held or full, are listed as unreachable from latency and
+   interval bounds, not from a proof (verification document, Cover points).
+   `test_top_cpe[qrd_slots_full]` fills the QRD with no margin, and
+   `test_top_cpe[both_detectors_write]` has both detectors write the reorder buffer in one
+   cycle only across the gap before a job's second group. Both fail if the latencies move.
+7. Five mutants (M01, M07, M14, M20, M28) are proved equivalent by eqy at reduced array
+   sizes (NR 2 and NT_MAX 2 or 4), and each proof file says why these sizes are enough.
+   M31 is waived, because a proof over a whole K-best level does not finish in CI time. A
+   waived or proved mutant runs the handset tests only. The mutant figures are of the CI
+   run, on the RTL before the channel count changed `pmd_dma_read`, where M36 to M38 lie.
 8. The K-best sorter engine of an RE is implied by the RE issue's intervals and not
    carried in the tag, so only the engine-busy assertion of `pmd_kbest_sorter_checker`
    would see a mismatch.
-9. An aborted group still passes through the QRD and R inversion before its context is
-   released, about 540 cycles in the handset (QRD latency 463 cycles and R inversion 75
-   to 78).
+9. An aborted group still passes through the QRD and the R inversion before its context
+   is released, about 540 cycles in the handset (QRD latency 463 cycles and R inversion
+   latency 75 to 78, from `test_qrd` and `test_rinv`).
 10. The CPE DMA does not read ahead across jobs, so a job runs below one RE every 8 cycles
     unless it has enough groups to hide one read latency and the write of its last status
     block (interface specification, Abort in the CPE).
-11. A header that the DMA offers and ingest has not taken at an abort is reached by
-    `test_ingest` abort_flush only, never at the CPE top, and the interface specification
-    does not rule it out there. The stalls seen at the CPE top fit an ingest that stops
-    only between REs (verification document, CPE top-level tests). With 8 antennas an RE
-    is 4 beats and every payload a multiple of 4 beats, so at such a stop the two beats in
-    ingest's input buffer are never the last of a packet, and the beat offered behind them
-    is never a header.
+11. An abort while the DMA offers a header that ingest has not taken (design review CR1)
+    is reached by `test_ingest` abort_flush only, never at the CPE top, and the interface
+    specification does not rule it out there. The stalls seen at the CPE top fit an ingest
+    that stops only between REs (verification document, CPE top-level tests). With 8
+    antennas an RE is 4 beats and every payload a multiple of 4 beats, so at such a stop
+    the two beats in ingest's input buffer are never the last of a packet, and the beat
+    offered behind them is never a header.
 12. The CPE port monitor takes the LLR lines from the model, so it judges only groups that
     the model predicts, and in a group of an aborted job only the lines issued by then.
     `test_top_cpe[completion_after_last_response]` also checks the order on the ports.
 13. The AXI rules are proved unit by unit on the DMA's engines, ring reader and arbiter,
-    under each other's assertions, and the packer's RE order on its drain alone, so the
-    assembled AXI port, the converters' write order and the detectors' tags are checked in
-    simulation only. The context and packer proofs are of the handset build.
-14. The nets above 2,000 loads in the synthesized tops are one or two gates from flops and
-    are kept until their units are laid out (Timing in the microarchitecture document).
-    The RE issue decides each issue in the cycle in which it reads the RE buffer's macros.
-    Its own layout has +271.9 ps of setup slack at the slow corner (`make pnr
-    SYNTH_TOP=pmd_re_issue_syn`), on a path from the abort input through the bank select
-    to a read-enable latch (results document, Layout).
+    each under the others' assertions, and the packer's RE order on its drain alone. The
+    assembled AXI port, the converters' write order and the detectors' tags are therefore
+    checked in simulation only. The context and packer proofs are of the handset build.
+14. The nets above 2,000 loads in the synthesized tops are kept until their units are laid
+    out (Timing in the microarchitecture document). Apart from `rst_n` they are at most a
+    few gates from flops, and for `prep_take` of the R inversion (6,172 loads in the CPE)
+    no fix has been chosen. The RE issue decides each issue in the cycle in which it reads
+    the RE buffer's macros, and its own layout has +271.9 ps of setup slack at the slow
+    corner (`make pnr SYNTH_TOP=pmd_re_issue_syn`), on a path from the abort input through
+    the bank select to a read-enable latch (results document, Layout).
 15. The full tops have not been synthesized on this RTL. Both netlists of the results
     document (Full tops) are of the RTL before the list LLR unit's added stages, the CPE
     DMA's channel-read hold and channel count, and the VERSION register, and the
@@ -261,18 +261,18 @@ The test suite passes with these items open. Each has its reason.
     routed netlist or delays (results document, Gate-level runs).
 16. The K-best clock gate opens for a K-best group at the R inversion's input, 75 to 78
     cycles in the handset and 273 to 280 in the CPE before the group's parameter
-    broadcast, so the gated domain idles that long (design review finding AR7). Its power
-    has not been estimated.
+    broadcast, so the gated domain idles that long (design review AR7). Its power has not
+    been estimated.
 17. The clock gate's scan-enable pin carries the functional force of the K-best clock and
     the reset (`pmd_clock_gate`), so a scan insertion that takes over that pin must move
     both onto the enable.
 18. The write queue of the DMA write burst issue (`u_write_queue`, eight deep) is never
     filled in any test, so `a_push_not_full` of `pmd_dma_write_fifo_checker` is not
-    exercised at that FIFO's bound. The cover point `c_full` counts all six FIFOs of a
-    build together and is hit by the others.
+    exercised at that bound. The cover point `c_full` counts all six FIFOs of a build
+    together and is hit by the others.
 19. `test_top_cpe[re_room_threshold_in_flight]` holds a channel read at the threshold of
-    the channel read hold with 6 stream beats in flight and no RE read out, and a scratch
-    copy with no spare REs fails it on `a_re_payload_room`. Copies with 1 or 2 spare REs
-    pass it, so no top-level case shows that the hold needs more than one spare RE (design
-    review finding HR1). The case sizes its second job from the REs that the first job
-    leaves free, and fails if the output path takes a count that does not fit.
+    the channel read hold with 6 stream beats in flight and no RE read out. A scratch copy
+    with no spare REs fails it on `a_re_payload_room`, but copies with 1 or 2 spare REs
+    pass, so no top-level case shows that the hold needs more than one of the 3 spare REs
+    of the RTL (design review HR1). The case sizes its second job from the REs that the
+    first job leaves free, and fails if the output path takes a count that does not fit.
