@@ -458,7 +458,7 @@ last row was found by the full-top synthesis that the review asked for.
        enabled flops. Their values are unchanged.
      - ``test_rinv``, ``test_qrd``, both top-level suites; ``make synth
        SYNTH_TOP=pmd_top_hs`` with the R inversion fixed (+464.1 ps); ``make synth
-       SYNTH_TOP=pmd_qrd_norm`` at the CPE's size, -283.1 ps before and +394.4 ps after the
+       SYNTH_TOP=pmd_qrd_norm SYNTH_PARAMS="NR 8 NT_MAX 8"`` (the CPE's size), -283.1 ps before and +394.4 ps after the
        normalizer fix; ``make synth SYNTH_TOP=pmd_top_cpe`` with it, +409.8 ps at the slow
        corner (results document, Full tops)
 
