@@ -130,9 +130,11 @@ class MemorySlave:
         cocotb.start_soon(self._return_responses())
         self._write_task = cocotb.start_soon(self._accept_writes())
 
-    def set_busy(self, busy):
-        """Throttle all five channels at random, each with its own pattern."""
-        for index, channel_model in enumerate((self.ar, self.r, self.aw, self.w, self.b)):
+    def set_busy(self, busy, reads_only=False):
+        """Throttle the channels at random, each with its own pattern: all five, or with
+        reads_only the AR and R channels alone."""
+        channels = (self.ar, self.r, self.aw, self.w, self.b)
+        for index, channel_model in enumerate(channels[:2] if reads_only else channels):
             generator = pause_pattern(np.random.default_rng(self.seed + 101 + index), busy)
             channel_model.set_pause_generator(generator if busy else None)
             channel_model.pause = False

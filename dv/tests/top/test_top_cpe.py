@@ -64,8 +64,12 @@ RANK_SWEEP_FIELDS = {
     "k": [1, 8, 9, 16],
     "groups": [32],
     "layers": [8],
+    "throttle": [0],
 }
 RANK_WORST = {"k": 16, "rbs": 2, "groups": 4, "modulation": 2, "position": "last", "layers": 2, "latency": 0}
+RANK_SLOW_READ = {"k": 16, "rbs": 4, "groups": 32, "modulation": 2, "position": "last", "layers": 8}
+RANK_SLOW_READ_LATENCY = 384
+RANK_SLOW_READ_THROTTLE = 0.3
 FAST_THEN_SLOW_GROUPS = 16
 SELECTOR_FULL_GROUPS = 48
 QRD_FULL_JOBS = 12
@@ -1612,6 +1616,22 @@ async def fault_capture_rank_deficient_worst(dut):
     await env.run(body(), 60000)
 
 
+@cocotb.test()
+async def fault_capture_rank_deficient_slow_read(dut):
+    # A point of make rank-sweep with a long read latency and 30 % of the read channel
+    # cycles stalled, where a 4-RB RE packet is larger than the RE stream buffer and the
+    # rest of it is read only after the channel's last beat
+    env = await start(dut, read_latency=RANK_SLOW_READ_LATENCY)
+    env.slave.set_busy(RANK_SLOW_READ_THROTTLE, reads_only=True)
+
+    async def body():
+        probes = (IngestProbe(dut), QrdProbe(dut))
+        figures = await rank_deficient_capture(env, probes, **RANK_SLOW_READ)
+        assert figures["latency"] <= FAULT_BOUND, f"captured {figures['latency']} cycles after the channel's last beat"
+
+    await env.run(body(), 120000)
+
+
 # Rank sweep, run by make rank-sweep and not by make test
 
 
@@ -1651,7 +1671,11 @@ async def rank_sweep(dut):
     async def measure(point):
         await restart(env)
         env.slave.read_latency = point["latency"]
-        arguments = {name: value for name, value in point.items() if name != "latency"}
+
+        # Stall the AR and R channels at random, given in percent. The write side stays
+        # ready, because it carries the LLRs, whose hold-off the capture bound exempts.
+        env.slave.set_busy(point["throttle"] / 100, reads_only=True)
+        arguments = {name: value for name, value in point.items() if name not in ("latency", "throttle")}
         figures = await rank_deficient_capture(env, probes, **arguments)
         assert not env.violations, f"violation: {env.violations[0]}"
         return figures
@@ -1660,7 +1684,7 @@ async def rank_sweep(dut):
         interval = 2 * RE_INTERVAL if point["k"] > 8 else RE_INTERVAL
         return 4 * point["groups"] * point["rbs"] * pk.RES_PER_RB * interval + RESTART_WAIT + 20000
 
-    columns = ("rbs", "k", "modulation", "latency", "position", "groups", "layers")
+    columns = ("rbs", "k", "modulation", "latency", "position", "groups", "layers", "throttle")
     shown = ("group", "gap", "read", "ingest", "re", "qrd", "rank", "capture", "latency")
     _, failures = await sweep(dut._log, points, columns, shown, measure, limit_of, FAULT_BOUND)
     assert not failures, f"{len(failures)} of {len(points)} points failed or missed the bound, first {failures[0]}"
@@ -2483,6 +2507,8 @@ CASES = {
     "fault_capture_rank_deficient": None,
     "fault_capture_rank_deficient_2rb": None,
     "fault_capture_rank_deficient_worst": None,
+    "fault_capture_rank_deficient_slow_read": "RANK_DEFICIENT is captured 2,067 cycles after the "
+    "channel's last beat at read latency 384 with 4-RB groups",
     "re_room_threshold_in_flight": None,
     "write_bursts_full": None,
     "fault_merge_both_sides": None,

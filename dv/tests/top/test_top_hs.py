@@ -50,6 +50,7 @@ RANK_SWEEP_FIELDS = {
     "k": [1, 8, 9, 16],
     "groups": [48],
     "layers": [4],
+    "throttle": [0],
 }
 RANK_WORST = {"k": 16, "rbs": 4, "groups": 24, "modulation": 2, "position": "last", "layers": 2}
 FORCE_LMMSE = fixed.DET_LMMSE
@@ -1627,7 +1628,12 @@ async def rank_sweep(dut):
 
     async def measure(point):
         await restart(env)
-        figures = await rank_deficient_capture(env, qrd, **point)
+
+        # Stall both input streams at random, given in percent. The LLR stream stays ready,
+        # because the capture bound exempts its hold-off.
+        env.set_pauses(input_busy=point["throttle"] / 100)
+        arguments = {name: value for name, value in point.items() if name != "throttle"}
+        figures = await rank_deficient_capture(env, qrd, **arguments)
         assert not env.violations, f"violation: {env.violations[0]}"
         return figures
 
@@ -1635,7 +1641,7 @@ async def rank_sweep(dut):
         interval = 2 * int(TARGET_CYCLES_PER_RE) if point["k"] > 8 else int(TARGET_CYCLES_PER_RE)
         return 4 * point["groups"] * point["rbs"] * pk.RES_PER_RB * interval + 20000
 
-    columns = ("rbs", "k", "modulation", "position", "groups", "layers")
+    columns = ("rbs", "k", "modulation", "position", "groups", "layers", "throttle")
     shown = ("group", "re", "qrd", "rank", "capture", "latency")
     _, failures = await sweep(dut._log, points, columns, shown, measure, limit_of, FAULT_BOUND)
     assert not failures, f"{len(failures)} of {len(points)} points failed or missed the bound, first {failures[0]}"
