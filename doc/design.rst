@@ -351,6 +351,10 @@ Ingest closes a group, and the normalizer takes it, only after the group's RE pa
 the ingest and normalizer term grows with the group size. In the CPE it also grows with the
 read latency at 3 and 4 RBs, because an RE packet of that size is larger than the RE stream
 buffer and takes more than one read round trip (246 cycles at 4 RBs and read latency 128).
+Above read latency 128 this term grows by about one cycle per cycle of latency, and 4-RB
+groups miss the capture bound from read latency 352 (README, Known issues). Random stalls
+of 30 % on the read channels or the input streams leave the worst totals unchanged
+(verification document, Capture sweep of a singular channel).
 
 In the CPE a channel is read only while fewer than two channels are on their way to the QRD
 (CPE DMA read side), so it waits at most for the group ahead of it and for the QRD's next

@@ -535,123 +535,126 @@ LLR line of its group, that no LLR line of a group is issued after its status bl
 that ``rready`` and ``bready`` are high out of reset. A group of an aborted job may close
 early, so its status block needs only the responses of the LLR lines issued by then.
 
-====================================== ===============================================================
-Case                                   Purpose
-====================================== ===============================================================
-``register_map``                       ID, BUILD, VERSION, ring register fields and reset values,
-                                       unmapped addresses, completion interrupt
-``random_qpsk``, ``random_16qam``,     Random jobs of 1 to 8 layers, K of 1, 8, 9 and 16, both
-``random_64qam``                       detectors, 2 to 4 RBs, labels, thresholds, gain and clip on
-                                       Kronecker channels, over APB (QPSK) or the ring, with read
-                                       latency 4, 24 or 64 and 30 % throttling on every channel
-``singular_channel``,                  Corner cases of the fault table at 8x8, each followed by a
-``sigma_zero``,                        clean 8-layer job
+========================================== ===============================================================
+Case                                       Purpose
+========================================== ===============================================================
+``register_map``                           ID, BUILD, VERSION, ring register fields and reset values,
+                                           unmapped addresses, completion interrupt
+``random_qpsk``, ``random_16qam``,         Random jobs of 1 to 8 layers, K of 1, 8, 9 and 16, both
+``random_64qam``                           detectors, 2 to 4 RBs, labels, thresholds, gain and clip on
+                                           Kronecker channels, over APB (QPSK) or the ring, with read
+                                           latency 4, 24 or 64 and 30 % throttling on every channel
+``singular_channel``,                      Corner cases of the fault table at 8x8, each followed by a
+``sigma_zero``,                            clean 8-layer job
 ``zero_energy_layer``,
 ``saturated_inputs``
-``y_overflow_groups``                  Received samples at full scale on groups of 8 and 1 layers,
-                                       so that every group raises Y_OVERFLOW and both INPUT_SAT events
-``identical_peds``                     K-best with every candidate of a level at the same PED
-                                       (orthogonal channel, no received signal)
-``kbest_fast_then_slow``               A 16-group K=8 job and a K=16 job behind it, long enough that
-                                       the first K=16 RE enters the tree right behind the last K=8 RE
-``both_detectors_write``               Two 6-layer jobs of 2-RB groups in automatic mode (K=8, then
-                                       K=16), each with groups K-best, LMMSE, K-best, LMMSE, so that
-                                       REs of both detectors reach the packer in one cycle. Fails if
-                                       ``pmd_pack_checker.c_both_detectors_write`` is not hit (see
-                                       Cover points)
-``selector_full``                      A 48-group job of 8-layer 2-RB groups read at full rate, in
-                                       which the selector holds two groups for the R inversion
-``qrd_slots_full``                     11 jobs of 2-RB groups read at full rate, each aborted once
-                                       the next is read, until the QRD holds 16 groups, then a
-                                       job that runs whole (see Cover points)
-``kbest_abort_k_change``               Running K=16 job and the K=8 job behind it aborted while no
-                                       write response returns, then a job with K=4 (DR2, DR9)
-``abort_queued``                       Queued job aborted while reads are held, nothing read for it
-``abort_running_reads_outstanding``    Running job aborted with group reads outstanding at read
-                                       latency 128, no read for it from 4 cycles after the write
-``abort_while_writing``                Running job aborted once its first group is in memory and the
-                                       second group's LLR bursts have begun
-``abort_flush_channel_packet``         Running job of 4-RB groups aborted inside channel packet 0 while
-                                       the read data of its begun packets is held. Its record is
-                                       popped, a job with the same ID is submitted and the data is
-                                       then released. The case repeats with another ID
-``abort_flush_re_packet``              The same, aborted inside RE packet 0
-``abort_flush_between_groups``         The same, aborted once group 0 is read whole
-``abort_drained_read_error``           Error response on a read in flight at an abort, captured as
-                                       BUS_ERROR of the group read, which no group carries
-``abort_held_re_buffer_full``          Every write response held until the RE buffer has no room
-                                       for another group, then the job of 40 one-layer QPSK groups
-                                       is aborted between groups, with the next group's channel not
-                                       read. A job with the same ID follows
-``abort_held_unissued_reads``          The same with 4-RB groups, whose RE packets are larger than
-                                       the DMA's RE stream buffer
-``abort_held_context_wait``            The same with a read error on every group, so that all 32
-                                       contexts are held and a read group waits for one at the abort
-``completion_after_last_response``     No record or interrupt while the last status block's response
-                                       is held, an abort then is not found, and a late error
-                                       response on the last LLR burst gives BUS_ERROR (DR7)
-``read_errors``                        Error responses on a channel buffer and an RE buffer
-``write_errors``                       Error responses on an LLR burst and on a status block
-``descriptor_read_error``              Ring halt, RING_FETCH, RING_HALT cause, the same entry read
-                                       again after HALTED is cleared (DR7)
-``fault_capture_latency``              BUS_ERROR on a read and a write, and RING_FETCH, each
-                                       captured within 2,000 cycles of the error response (DR10)
-``fault_capture_y_overflow``           One received sample that overflows after the exponent shift,
-                                       in the last RE of the last of six K=16 groups of 4 RBs,
-                                       captured within 2,000 cycles of the R handshake of its beat
-``fault_capture_rank_deficient``       A singular channel with sigma 1 in the last of sixteen K=16
-                                       groups of 4 RBs, whose read the DMA holds for RE buffer room
-                                       (more than 16 cycles after the burst before it).
-                                       RANK_DEFICIENT must be captured within 2,000 cycles of the R
-                                       handshake of the channel's last beat (DR10)
-``fault_capture_rank_deficient_2rb``   The same bound with the singular channel in the last of
-                                       thirty-two K=8 groups of 2 RBs, the CPE minimum, where ingest
-                                       reads a group faster than the QRD takes one, so the
-                                       channel count holds the reads (1,803 cycles)
-``fault_capture_rank_deficient_worst`` The worst point of the rank sweep (below): the last of four
-                                       K=16 groups of 2 RBs at 2 layers, read latency 0
-``re_room_threshold_in_flight``        Every write response held, so that the RE issue stops inside
-                                       a job of nine 4-layer 4-RB groups, then a job of 3-RB groups
-                                       sized so that its last channel waits with the RE buffer one
-                                       RE short of that group's packet. The read must be held by RE
-                                       room alone while the room meets the compare without spare REs
-                                       and RE beats are on their way into the RE buffer (HR1)
-``write_bursts_full``                  Every write response held while 8-layer 64-QAM groups leave:
-                                       8 write bursts in flight for 400 cycles, counted at the ports
-                                       and by the AXI checker, and no ninth address offered
-``fault_merge_both_sides``             A data read error and a write error answered so that they
-                                       reach the DMA fault merge in one cycle, and a failing
-                                       descriptor read and a second write error in the next, so that
-                                       both of its fault queues hold a fault
-``ring_wrap_size_1``,                  Ring wrap at both sizes, with placeholders filling the 256
-``ring_wrap_size_256``                 entries
-``ring_tail_during_fetch``             RING_TAIL written while a descriptor read is in flight
-``ring_tail_upper_bits``               RING_TAIL written with bits set above the count modulo twice
-                                       RING_SIZE, equal to RING_HEAD and then two entries ahead
-``ring_busy``                          RING_CTRL.BUSY set during a descriptor read and while a
-                                       fetched descriptor waits for a slot, and clear otherwise
-``ring_move``                          RING_HEAD cleared by a write of each base and size register,
-                                       and the ring moved with a descriptor read in flight
-``ring_malformed_descriptor``          Misaligned and duplicate-ID descriptors in the ring
-``submit_meets_ring``                  An APB submit takes the slot that a ring fetch was started
-                                       for, and the ring descriptor enters after a pop
-``ring_duplicate_popped``              A ring descriptor with the ID of the oldest held job waits for
-                                       a slot, and that job's record is popped 3 and 1 cycles before
-                                       the descriptor is offered, in the cycle it is offered and 1, 2
-                                       and 24 cycles after. It enters after the pop and runs as a
-                                       clean job (CR8)
-``halted_clear_meets_fetch_error``     HALTED cleared at 15 cycles around a failing descriptor read,
-                                       the outcome must change once, from halted to read again
-``reset_mid_traffic``                  Reset with read and write bursts outstanding, an APB access in
-                                       the first cycle after it, late responses ignored (DR8)
-``throughput_lmmse``,                  Cycles per RE between the first and last status block
-``throughput_kbest8``,                 responses of a 16-group job of 2-RB groups at 8 layers and
-``throughput_kbest16``                 64-QAM with read latency 64, against 8 (16 for K=16)
-``lmmse_then_kbest16``                 One LMMSE job (64-QAM) over APB and one K=16 job (16-QAM)
-                                       through the ring, two 2-RB groups each at 8 layers, with the
-                                       completion interrupt and RING_HEAD checked, through the ports
-                                       only, so that ``make gate`` can run it on the netlist
-====================================== ===============================================================
+``y_overflow_groups``                      Received samples at full scale on groups of 8 and 1 layers,
+                                           so that every group raises Y_OVERFLOW and both INPUT_SAT events
+``identical_peds``                         K-best with every candidate of a level at the same PED
+                                           (orthogonal channel, no received signal)
+``kbest_fast_then_slow``                   A 16-group K=8 job and a K=16 job behind it, long enough that
+                                           the first K=16 RE enters the tree right behind the last K=8 RE
+``both_detectors_write``                   Two 6-layer jobs of 2-RB groups in automatic mode (K=8, then
+                                           K=16), each with groups K-best, LMMSE, K-best, LMMSE, so that
+                                           REs of both detectors reach the packer in one cycle. Fails if
+                                           ``pmd_pack_checker.c_both_detectors_write`` is not hit (see
+                                           Cover points)
+``selector_full``                          A 48-group job of 8-layer 2-RB groups read at full rate, in
+                                           which the selector holds two groups for the R inversion
+``qrd_slots_full``                         11 jobs of 2-RB groups read at full rate, each aborted once
+                                           the next is read, until the QRD holds 16 groups, then a
+                                           job that runs whole (see Cover points)
+``kbest_abort_k_change``                   Running K=16 job and the K=8 job behind it aborted while no
+                                           write response returns, then a job with K=4 (DR2, DR9)
+``abort_queued``                           Queued job aborted while reads are held, nothing read for it
+``abort_running_reads_outstanding``        Running job aborted with group reads outstanding at read
+                                           latency 128, no read for it from 4 cycles after the write
+``abort_while_writing``                    Running job aborted once its first group is in memory and the
+                                           second group's LLR bursts have begun
+``abort_flush_channel_packet``             Running job of 4-RB groups aborted inside channel packet 0 while
+                                           the read data of its begun packets is held. Its record is
+                                           popped, a job with the same ID is submitted and the data is
+                                           then released. The case repeats with another ID
+``abort_flush_re_packet``                  The same, aborted inside RE packet 0
+``abort_flush_between_groups``             The same, aborted once group 0 is read whole
+``abort_drained_read_error``               Error response on a read in flight at an abort, captured as
+                                           BUS_ERROR of the group read, which no group carries
+``abort_held_re_buffer_full``              Every write response held until the RE buffer has no room
+                                           for another group, then the job of 40 one-layer QPSK groups
+                                           is aborted between groups, with the next group's channel not
+                                           read. A job with the same ID follows
+``abort_held_unissued_reads``              The same with 4-RB groups, whose RE packets are larger than
+                                           the DMA's RE stream buffer
+``abort_held_context_wait``                The same with a read error on every group, so that all 32
+                                           contexts are held and a read group waits for one at the abort
+``completion_after_last_response``         No record or interrupt while the last status block's response
+                                           is held, an abort then is not found, and a late error
+                                           response on the last LLR burst gives BUS_ERROR (DR7)
+``read_errors``                            Error responses on a channel buffer and an RE buffer
+``write_errors``                           Error responses on an LLR burst and on a status block
+``descriptor_read_error``                  Ring halt, RING_FETCH, RING_HALT cause, the same entry read
+                                           again after HALTED is cleared (DR7)
+``fault_capture_latency``                  BUS_ERROR on a read and a write, and RING_FETCH, each
+                                           captured within 2,000 cycles of the error response (DR10)
+``fault_capture_y_overflow``               One received sample that overflows after the exponent shift,
+                                           in the last RE of the last of six K=16 groups of 4 RBs,
+                                           captured within 2,000 cycles of the R handshake of its beat
+``fault_capture_rank_deficient``           A singular channel with sigma 1 in the last of sixteen K=16
+                                           groups of 4 RBs, whose read the DMA holds for RE buffer room
+                                           (more than 16 cycles after the burst before it).
+                                           RANK_DEFICIENT must be captured within 2,000 cycles of the R
+                                           handshake of the channel's last beat (DR10)
+``fault_capture_rank_deficient_2rb``       The same bound with the singular channel in the last of
+                                           thirty-two K=8 groups of 2 RBs, the CPE minimum, where ingest
+                                           reads a group faster than the QRD takes one, so the
+                                           channel count holds the reads (1,803 cycles)
+``fault_capture_rank_deficient_worst``     The worst point of the rank sweep (below): the last of four
+                                           K=16 groups of 2 RBs at 2 layers, read latency 0
+``fault_capture_rank_deficient_slow_read`` The last of thirty-two K=16 groups of 4 RBs at 8 layers,
+                                           read latency 384, with 30 % of the AR and R cycles stalled.
+                                           A known issue at 2,067 cycles
+``re_room_threshold_in_flight``            Every write response held, so that the RE issue stops inside
+                                           a job of nine 4-layer 4-RB groups, then a job of 3-RB groups
+                                           sized so that its last channel waits with the RE buffer one
+                                           RE short of that group's packet. The read must be held by RE
+                                           room alone while the room meets the compare without spare REs
+                                           and RE beats are on their way into the RE buffer (HR1)
+``write_bursts_full``                      Every write response held while 8-layer 64-QAM groups leave:
+                                           8 write bursts in flight for 400 cycles, counted at the ports
+                                           and by the AXI checker, and no ninth address offered
+``fault_merge_both_sides``                 A data read error and a write error answered so that they
+                                           reach the DMA fault merge in one cycle, and a failing
+                                           descriptor read and a second write error in the next, so that
+                                           both of its fault queues hold a fault
+``ring_wrap_size_1``,                      Ring wrap at both sizes, with placeholders filling the 256
+``ring_wrap_size_256``                     entries
+``ring_tail_during_fetch``                 RING_TAIL written while a descriptor read is in flight
+``ring_tail_upper_bits``                   RING_TAIL written with bits set above the count modulo twice
+                                           RING_SIZE, equal to RING_HEAD and then two entries ahead
+``ring_busy``                              RING_CTRL.BUSY set during a descriptor read and while a
+                                           fetched descriptor waits for a slot, and clear otherwise
+``ring_move``                              RING_HEAD cleared by a write of each base and size register,
+                                           and the ring moved with a descriptor read in flight
+``ring_malformed_descriptor``              Misaligned and duplicate-ID descriptors in the ring
+``submit_meets_ring``                      An APB submit takes the slot that a ring fetch was started
+                                           for, and the ring descriptor enters after a pop
+``ring_duplicate_popped``                  A ring descriptor with the ID of the oldest held job waits for
+                                           a slot, and that job's record is popped 3 and 1 cycles before
+                                           the descriptor is offered, in the cycle it is offered and 1, 2
+                                           and 24 cycles after. It enters after the pop and runs as a
+                                           clean job (CR8)
+``halted_clear_meets_fetch_error``         HALTED cleared at 15 cycles around a failing descriptor read,
+                                           the outcome must change once, from halted to read again
+``reset_mid_traffic``                      Reset with read and write bursts outstanding, an APB access in
+                                           the first cycle after it, late responses ignored (DR8)
+``throughput_lmmse``,                      Cycles per RE between the first and last status block
+``throughput_kbest8``,                     responses of a 16-group job of 2-RB groups at 8 layers and
+``throughput_kbest16``                     64-QAM with read latency 64, against 8 (16 for K=16)
+``lmmse_then_kbest16``                     One LMMSE job (64-QAM) over APB and one K=16 job (16-QAM)
+                                           through the ring, two 2-RB groups each at 8 layers, with the
+                                           completion interrupt and RING_HEAD checked, through the ports
+                                           only, so that ``make gate`` can run it on the netlist
+========================================== ===============================================================
 
 ``PMD_SOAK`` lengthens the random and throughput cases. An aborted running job is
 checked against the Abort rules from what it wrote, because which of its groups were read
@@ -751,8 +754,12 @@ times, while the model finds any fault other than RANK_DEFICIENT of the singular
 alone: 2, 3 and 4 RBs, read latency 8, 64 and 128, the three modulations, the first,
 middle and last group, K of 1, 8, 9 and 16, 32 groups and 8 layers in the CPE (324
 points), and 1 to 4 RBs, the three modulations, the same groups and K, 48 groups and 4
-layers in the handset (144 points). The memory answers with no random stalls and a write
-latency of 4, and the LLR stream of the handset is always ready.
+layers in the handset (144 points). The ``throttle`` field, 0 in those lists, stalls a
+percentage of cycles at random, each channel with its own pattern as in the random tests.
+In the CPE it stalls the memory's AR and R channels, and in the handset both input streams.
+The memory's write side answers with no random stalls and a write latency of 4, and the
+LLR stream of the handset is always ready, because the interface specification (Faults)
+does not bound capture while the LLR stream is held off.
 
 These runs were made on the default seed, and every point passed:
 
@@ -790,11 +797,67 @@ Handset Second 88     847      4 RBs, 2 layers, K 9 to 16, every group measured 
 
 The modulation and K within its rate class changed no figure. The wait grows as the read
 of the channel shortens, so the CPE's worst is at the lowest read latency and layer count.
+
+These runs stalled the read channels or the input streams, and the last two CPE runs
+also took the read latency past 128 cycles:
+
+.. code-block:: text
+
+    make rank-sweep RANK_BUILD=cpe RANK_POINTS="
+      rbs=2 layers=2,4,8 k=8,16 latency=0,8,64,128 position=middle,last modulation=2 throttle=30;
+      rbs=3,4 layers=2,4,8 k=8,16 latency=128 position=middle,last modulation=2 throttle=30"
+    make rank-sweep RANK_BUILD=hs RANK_POINTS="
+      rbs=1-4 layers=2-4 k=8,16 position=first,middle,last modulation=2 throttle=30"
+    make rank-sweep RANK_BUILD=cpe RANK_POINTS="
+      rbs=3,4 layers=8 k=16 latency=128 position=middle,last modulation=2 throttle=50,70;
+      rbs=2 layers=2 k=8 latency=0 position=middle,last modulation=2 throttle=50,70"
+    make rank-sweep RANK_BUILD=hs RANK_POINTS="
+      rbs=1,4 layers=2 k=8,16 position=first,middle,last modulation=2 throttle=50,70"
+    make rank-sweep RANK_BUILD=cpe RANK_POINTS="
+      rbs=2,4 layers=8 k=16 latency=192,256,384 position=last modulation=2 throttle=0,30"
+    make rank-sweep RANK_BUILD=cpe RANK_POINTS="
+      rbs=3,4 layers=8 k=16 latency=288,320,352,512 position=last modulation=2 throttle=0;
+      rbs=2 layers=2 k=8 latency=512 position=last modulation=2 throttle=0,30"
+
+The figures are split as the sweep prints them: from the channel's last beat to the QRD
+input (channel wait, ingest and normalizer), the QRD to the rank decision, and the capture.
+
+======= ========== ====== ======== ======================== ==================================
+Build   Stalls     Points Worst    Split                    Worst point
+======= ========== ====== ======== ======================== ==================================
+CPE     30 %       72     1,822    279, 1,542, 1            2 RBs, 2 layers, read latency 0,
+                                                            the middle group, K 8 and 16
+Handset 30 %       72     847      385, 461, 1              4 RBs, 2 layers, K=16, the middle
+                                                            and last group
+CPE     50, 70 %   12     1,856    313, 1,542, 1            4 RBs, 8 layers, read latency 128,
+                                                            the middle group, 70 %
+Handset 50, 70 %   24     847      385, 461, 1              4 RBs, 2 layers, K=16, the last
+                                                            group, 50 %
+CPE     0, 30 %    12     2,068    525, 1,542, 1            4 RBs, read latency 384, 30 %
+CPE     0, 30 %    10     2,175    632, 1,542, 1            4 RBs, read latency 512, no stalls
+======= ========== ====== ======== ======================== ==================================
+
+Every point up to read latency 128 passed. With 30 % stalls the worst figures are those of
+the runs without stalls (1,823 and 847 cycles) or one cycle below, and with 70 % the 4-RB
+CPE groups at read latency 128 rise to 1,856 cycles, still within the bound.
+
+Above read latency 128 the time from the channel's last beat to the QRD input grows with
+the read latency at 3 and 4 RBs, by about one cycle per cycle of latency (310, 374 and 504
+cycles at 192, 256 and 384 with 4 RBs). The RE packet of such a group is larger than the
+RE stream buffer, so the rest of it arrives a read round trip after the channel, and the
+group reaches the QRD only after its RE packet. 4-RB groups miss the 2,000-cycle bound from
+read latency 352 (2,013 cycles, 1,981 at 320). 3-RB groups pass at 352 (1,973) and miss at
+512 (2,133), and no latency between was run. 2-RB groups stay below 1,660 cycles at 512.
+``test_top_cpe[fault_capture_rank_deficient_slow_read]`` keeps the point at read latency
+384 with 30 % stalls as a known issue (README, Known issues).
+
 These were not run: the full cross of every field, K other than 1, 8, 9 and 16 away from
-the worst points, a memory with random stalls or another write latency, and LLR
-backpressure, under which the bound of the interface specification does not hold. The
-CPE runs took 60 and 15 minutes and the handset runs 11 and 8, builds included, with at
-most one other simulation beside each.
+the worst points, stalls on the memory's write side or another write latency, an input
+stream held off for a long stretch rather than at random, and LLR backpressure, under
+which the bound of the interface specification does not hold. The CPE runs without
+stalls took 60 and 15 minutes and the handset runs 11 and 8, builds included, with at
+most one other simulation beside each. The runs above took 14, 3, 3 and 3 minutes in the
+CPE and 6 and 2 in the handset, the first of each build with its model build.
 
 Abort outcomes
 ~~~~~~~~~~~~~~

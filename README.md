@@ -128,8 +128,8 @@ handset and 192 in the CPE), and a row without one says so.
 | Capture of read BUS_ERROR, write BUS_ERROR and RING_FETCH after the error response | 2,000 cycles | 4 / 3 / 8 | `make test` (`test_top_cpe[fault_capture_latency]`) |
 | Capture of RANK_DEFICIENT after the last beat of a singular channel, CPE, K=16, 4-RB groups, channel read held for RE buffer room | 2,000 cycles | 1,753 | `make test` (`test_top_cpe[fault_capture_rank_deficient]`) |
 | Capture of RANK_DEFICIENT after the last beat of a singular channel, CPE, K=8, 32 groups of 2 RBs, channel reads paced to the QRD | 2,000 cycles | 1,803 | `make test` (`test_top_cpe[fault_capture_rank_deficient_2rb]`) |
-| Capture of RANK_DEFICIENT after the last beat of a singular channel, CPE, worst of 2 to 4 RBs, K 1 to 16, 3 modulations, read latency 0 to 128, 2 to 8 layers, singular group first to last | 2,000 cycles | 1,823 | `make rank-sweep RANK_BUILD=cpe` (points in the verification document), `make test` (`test_top_cpe[fault_capture_rank_deficient_worst]`) |
-| The same for the handset, 1 to 4 RBs, 2 to 4 layers, from the handshake of the channel packet's last beat | 2,000 cycles | 847 | `make rank-sweep RANK_BUILD=hs`, `make test` (`test_top_hs[fault_capture_rank_deficient_worst]`) |
+| Capture of RANK_DEFICIENT after the last beat of a singular channel, CPE, worst of 2 to 4 RBs, K 1 to 16, 3 modulations, read latency 0 to 128, 2 to 8 layers, singular group first to last, with no stalls or 30 % stalls on the read channels | 2,000 cycles | 1,823 | `make rank-sweep RANK_BUILD=cpe` (points in the verification document), `make test` (`test_top_cpe[fault_capture_rank_deficient_worst]`) |
+| The same for the handset, 1 to 4 RBs, 2 to 4 layers, from the handshake of the channel packet's last beat, with no stalls or 30 % stalls on both input streams | 2,000 cycles | 847 | `make rank-sweep RANK_BUILD=hs`, `make test` (`test_top_hs[fault_capture_rank_deficient_worst]`) |
 | QRD initiation interval, handset / CPE | 48 / 192 cycles | 40 / 144 | `make test` (`test_qrd`) |
 | DMA read side, cycles per 8-layer 2-RB group at read latency 64 / 128 | 192 | 97 / 124 | `make test` (`test_dma_read[sustained_rate]`) |
 | Job queue neither loses nor duplicates a completion, with reset in any cycle | proof | proved (k-induction) | `make formal` |
@@ -276,3 +276,19 @@ The test suite passes with these items open. Each has its reason.
     pass it, so no top-level case shows that the hold needs more than one spare RE (design
     review finding HR1). The case sizes its second job from the REs that the first job
     leaves free, and fails if the output path takes a count that does not fit.
+20. RANK_DEFICIENT misses the 2,000-cycle capture bound in the CPE at long read latencies
+    with 3-RB and 4-RB groups. With K=16, 4-RB groups at 8 layers and 30 % stalls on the
+    AR and R channels, `test_top_cpe[fault_capture_rank_deficient_slow_read]` captures it
+    2,067 cycles after the channel's last beat at read latency 384. The QRD's 1,542 cycles
+    are fixed, and the time to the QRD input (524 cycles there) grows with the read
+    latency, because such an RE packet is larger than the RE stream buffer and its rest
+    arrives a round trip after the channel. Without stalls, 4-RB groups miss from read
+    latency 352 and 3-RB groups at 512 (`make rank-sweep RANK_BUILD=cpe`, points in the
+    verification document, Capture sweep of a singular channel).
+21. For the same reason the capture bound of RANK_DEFICIENT depends on the group's RE
+    packet, which the interface specification (Faults) does not exempt. A handset RE
+    stream that is held off after the channel packet for more than about 1,500 cycles
+    (2,000 less the QRD's 461 cycles and ingest) delays the capture past the bound, and so
+    does a CPE memory that holds back the RE packet's reads for long enough. This
+    follows from the microarchitecture document (Capture of a singular channel) and has
+    not been run, because the sweep stalls the input streams only at random.
