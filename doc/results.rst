@@ -219,6 +219,17 @@ microarchitecture document), except in the QRD tree level row.
      - 49 min, 11.1 GB, three flow threads
      - ``make pnr FLOW_CORES=3 SYNTH_TOP=pmd_kbest_expand_syn CORE_UTILIZATION=30
        SYNTH_FILES="rtl/pmd_pkg.sv rtl/pmd_kbest_expand.sv syn/pmd_kbest_expand_syn.sv"``
+   * - K-best expander of level 0 (CPE), 15 interference terms, through the pin-limited
+       wrapper
+     - 35,093 (35,465 placed)
+     - 0, no unrouted net
+     - +381.3 / +1,415.8 ps
+     - +47.1 / +17.9 ps
+     - Map
+     - 48 min, 11.7 GB, three flow threads, beside the handset's full-top synthesis
+     - ``make pnr FLOW_CORES=3 SYNTH_TOP=pmd_kbest_expand_syn CORE_UTILIZATION=30
+       SYNTH_PARAMS="NT_MAX 8 RE_INTERVAL 8" SYNTH_NAME=pmd_kbest_expand_cpe`` with the
+       files of its wrapper row (Layout wrappers)
    * - K-best row store of layer 0 (handset), 32 x 159 on 4 fakeregfile 32x46, macro inputs
        from latches
      - 512 (1,447 placed) and 4 macros
@@ -400,8 +411,8 @@ The table below gives how far each unit has been laid out.
      - ``syn/pmd_rinv_scale_syn.sv``, ``syn/pmd_rinv_filter_syn.sv``,
        ``syn/pmd_rinv_backsub_syn.sv``
    * - ``pmd_kbest``
-     - By sub-module: the expander, one sorter engine and the row store of layer 0, alone
-       and behind the clock gate, routed clean
+     - By sub-module: the expander of each build, one sorter engine and the row store of
+       layer 0, alone and behind the clock gate, routed clean
      - ``syn/pmd_kbest_sorter_syn.sv``, ``syn/pmd_ram_1r1w_syn.sv``,
        ``syn/pmd_kbest_expand_syn.sv``, ``syn/pmd_kbest_rows_gate_syn.sv``
    * - ``pmd_ingest``

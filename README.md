@@ -160,8 +160,8 @@ The test suite passes with these items open. Each has its reason.
    both builds (the CPE's through a pin-limited wrapper, because its ports do not fit its
    die), the register file with the job queue, the RE issue, `pmd_mve`, `pmd_dma`,
    `pmd_lmmse_llr`, `pmd_list_llr`, `pmd_pack`, a `pmd_ram_1r1w` of 256 x 128, the K-best
-   clock gate, a QRD tree level of each build and the QRD row store, the K-best expander,
-   sorter engine and row store (also behind the clock gate), the R inversion's back
+   clock gate, a QRD tree level of each build and the QRD row store, the K-best expander
+   of each build, sorter engine and row store (also behind the clock gate), the R inversion's back
    substitution, filter and scale, and ingest's packet reader with the RE buffer at the
    CPE's size (`syn/pmd_ingest_reader_syn.sv`). The `pmd_dma` layout is of the RTL before the
    channel read hold and the channel count, which add two compares to the read burst
@@ -173,8 +173,8 @@ The test suite passes with these items open. Each has its reason.
    size (results document, Synthesis of units): the QRD's R, Q1H and permutation from the
    row-store macro outputs through the permutation select into the selector's first
    stage, with no flop between (+637.6 ps, 71,769 cells), the R inversion's own logic with
-   its input stage (+482.4 ps, 67,785 cells), ingest's normalizer (+818.1 ps) and the
-   CPE's K-best expander of level 0 (+673.8 ps). The first two wrappers are larger than
+   its input stage (+482.4 ps, 67,785 cells) and ingest's normalizer (+818.1 ps). The
+   first two wrappers are larger than
    any layout that has fit in 24 GB. Both tops meet setup and hold at both corners before
    placement only, with ideal clocks, and no run sets a clock uncertainty.
 2. The K-best row stores are on the gated clock but are written from R inversion flops on
