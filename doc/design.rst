@@ -464,8 +464,9 @@ broadcasts of LMMSE groups do not open the gate, and the K-best copies of such a
 are never read, because only REs of K-best groups enter the tree.
 
 CTRL.KBEST_CLK_FORCE and reset hold the gate open through its force input, so every gated
-flop sees reset. The enable itself is low in reset. ``pmd_kbest_gate_checker`` asserts
-these rules: the enable is high in the cycle after a K-best RE is issued and for the MVE
+flop sees reset, and nothing else drives that input. The enable itself is low in reset.
+``pmd_kbest_gate_checker`` asserts these rules: the force input is high exactly in reset
+and while KBEST_CLK_FORCE is set, the enable is high in the cycle after a K-best RE is issued and for the MVE
 latency less one before it reaches the tree, high for every information broadcast, K-best
 parameter broadcast and list LLR beat, and falls only after one of them. No valid of the
 gated domain is high and no RE is inside either unit while the gate is closed.

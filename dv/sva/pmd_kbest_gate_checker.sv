@@ -86,6 +86,11 @@ module pmd_kbest_gate_checker #(
   assert property (disable iff (1'b0) (!rst_n || clk_force) |-> hold)
   else $error("gate not held open in reset or by KBEST_CLK_FORCE");
 
+  // Nothing else holds the gate open, so that it can close
+  a_hold_only_forced :
+  assert property (disable iff (1'b0) hold |-> !rst_n || clk_force)
+  else $error("gate held open out of reset without KBEST_CLK_FORCE");
+
   a_enable_known :
   assert property (!$isunknown(enable))
   else $error("gate enable unknown");
