@@ -650,6 +650,17 @@ Case                                       Purpose
 ``throughput_lmmse``,                      Cycles per RE between the first and last status block
 ``throughput_kbest8``,                     responses of a 16-group job of 2-RB groups at 8 layers and
 ``throughput_kbest16``                     64-QAM with read latency 64, against 8 (16 for K=16)
+``throughput_lmmse_slow_read``,            The LMMSE and K=8 jobs at read latency 128, the largest for
+``throughput_kbest8_slow_read``            which the interface specification (Group input) gives the
+                                           rate, against 8. At the AR handshake of every group's first
+                                           channel burst, fewer than two channels read before it may be
+                                           still to be taken by the QRD. The K=8 case is a known issue
+                                           at 8.003
+``channel_read_re_room_rule``              Sixteen K=16 groups of 4 RBs at 8 layers, so that channel
+                                           reads wait for RE buffer room. At every channel burst that
+                                           the DMA issues, ``re_room`` must cover the group's REs, the
+                                           REs of the beats reserved in the RE stream buffer and left
+                                           in its output register, and 3 REs more
 ``lmmse_then_kbest16``                     One LMMSE job (64-QAM) over APB and one K=16 job (16-QAM)
                                            through the ring, two 2-RB groups each at 8 layers, with the
                                            completion interrupt and RING_HEAD checked, through the ports
@@ -704,6 +715,12 @@ by up to 1 buffer beat, with up to 6 stream beats in flight and no RE read out, 
 the first job leaves a free count other than a multiple of 36 less one, which depends on
 how many REs the output path takes before it stops.
 
+``channel_read_re_room_rule`` checks the same hold against the rule of the interface
+specification rather than against the DMA's own compare. On the default seed its channel
+bursts from the eleventh group on are issued with exactly the room that the rule asks for,
+51 free REs, but with nothing reserved in the RE stream and its output register empty, so
+the case does not reach a read at the threshold with beats still on their way.
+
 The specification bounds fault capture from the block accepting the input beat. In the
 CPE the block accepts a beat at its R handshake, because ``m_axi_rready`` is always high,
 so ``fault_capture_y_overflow`` measures from there, which is no later than the DMA
@@ -720,6 +737,8 @@ Quantity                                             Case                       
 Cycles per RE, LMMSE                                 ``throughput_lmmse``                   8        8.000
 Cycles per RE, K-best K=8                            ``throughput_kbest8``                  8        7.994
 Cycles per RE, K-best K=16                           ``throughput_kbest16``                 16       15.983
+Cycles per RE, LMMSE, read latency 128               ``throughput_lmmse_slow_read``         8        8.000
+Cycles per RE, K-best K=8, read latency 128          ``throughput_kbest8_slow_read``        8        8.003
 Cycles from a read error response to its capture     ``fault_capture_latency``              2,000    4
 Cycles from a write error response to its capture    ``fault_capture_latency``              2,000    3
 Cycles from a descriptor read error to RING_FETCH    ``fault_capture_latency``              2,000    8

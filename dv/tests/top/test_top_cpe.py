@@ -48,6 +48,8 @@ THROUGHPUT_GROUPS = 32 if SOAK_JOBS else 16
 RE_INTERVAL = 8
 FAULT_BOUND = 2000
 THROUGHPUT_READ_LATENCY = 64
+THROUGHPUT_READ_LATENCY_MAX = 128
+CHANNELS_AHEAD = 2
 ABORT_REACTION = 4
 RECORD_WAIT = 4000
 OVERFLOW_GROUPS = 6
@@ -86,6 +88,8 @@ PLAN_ISSUE = 2
 ROOM_FIRST_GROUPS = 9
 ROOM_RBS = 3
 ROOM_QUIET = 1500
+ROOM_RULE_GROUPS = 16
+ROOM_RULE_SPARE = 3
 FORCE_LMMSE = fixed.DET_LMMSE
 FORCE_KBEST = fixed.DET_KBEST
 AUTO = fixed.DET_AUTO
@@ -1593,6 +1597,90 @@ async def re_room_threshold_in_flight(dut):
     await env.run(body(), 120000)
 
 
+class RoomRuleProbe:
+    """Every channel burst that the DMA issues, against the RE buffer room that the interface
+    specification (Group input) asks for: the group's REs, every RE whose beats the DMA has
+    requested and not yet passed to ingest, and 3 REs more, with the room a cycle old. Beats
+    requested and not yet passed are those reserved in the RE stream buffer and those left in
+    its output register. The count leaves out where the first of them falls in its RE, so it
+    asks for at most what the specification does."""
+
+    def __init__(self, dut, job):
+        self.dut = dut
+        self.job = job
+        self.read = inside(dut, "u_top.u_dma.u_read_side.u_read")
+        self.stream = inside(dut, "u_top.u_dma.u_read_side.u_read.u_re_stream")
+        self.re_room = inside(dut, "u_top.flush.re_room")
+        self.issues = []
+        self.held = 0
+        self.task = cocotb.start_soon(self._run())
+
+    async def _run(self):
+        read = self.read
+        stream = self.stream
+        while True:
+            await FallingEdge(self.dut.clk)
+            await ReadOnly()
+            if not int(self.dut.rst_n.value) or int(read.to_re.value) or int(read.plan_state.value) != PLAN_ISSUE:
+                continue
+            if int(read.channel_turn.value) and not int(read.channel_room.value):
+                self.held += 1
+            if not int(read.issue.value):
+                continue
+            output = 0
+            if int(stream.beat_valid.value):
+                output = 1 if int(stream.half.value) else 2
+            reserved = int(stream.reserved.value)
+            pending = -(-(2 * reserved + output) // (2 * RE_BEATS))
+            self.issues.append(
+                {
+                    "cycle": cycle_now(),
+                    "re_room": int(self.re_room.value),
+                    "needed": self.job.res + pending + ROOM_RULE_SPARE,
+                    "reserved": reserved,
+                    "output": output,
+                }
+            )
+
+
+@cocotb.test()
+async def channel_read_re_room_rule(dut):
+    # K=16 and 4-RB groups, so that the RE buffer fills and channel reads wait for room
+    env = await start(dut)
+
+    async def body():
+        job = descriptor(
+            env, layers=8, modulation=2, det_mode=FORCE_KBEST, k=16, group_rbs=4, group_count=ROOM_RULE_GROUPS
+        )
+        probe = RoomRuleProbe(dut, job)
+        await env.start_job(job)
+        await env.drain()
+        probe.task.cancel()
+        await env.check_registers()
+
+        # Check the rule at every channel burst, once some read has waited for room
+        issues = probe.issues
+        short = [issue for issue in issues if issue["re_room"] < issue["needed"]]
+        closest = min(issues, key=lambda issue: issue["re_room"] - issue["needed"])
+        dut._log.info(
+            "%d channel bursts, %d cycles held for RE room, %d issued with less room than the rule asks for, "
+            "closest at cycle %d with %d free REs for %d asked, %d beats reserved, %d stream beats in the "
+            "output register",
+            len(issues), probe.held, len(short), closest["cycle"], closest["re_room"], closest["needed"],
+            closest["reserved"], closest["output"],
+        )  # fmt: skip
+        for issue in short[:4]:
+            dut._log.info(
+                "cycle %d: %d free REs, rule asks for %d, %d beats reserved and %d stream beats in the output register",
+                issue["cycle"], issue["re_room"], issue["needed"], issue["reserved"], issue["output"],
+            )  # fmt: skip
+        assert len(issues) >= job.group_count, f"{len(issues)} channel bursts for {job.group_count} groups"
+        assert probe.held > 0, "no channel read waited for RE buffer room"
+        assert not short, f"{len(short)} channel bursts issued with less RE buffer room than the rule asks for"
+
+    await env.run(body(), 80000)
+
+
 @cocotb.test()
 async def fault_capture_rank_deficient_worst(dut):
     # The worst point of make rank-sweep
@@ -2384,11 +2472,81 @@ async def reset_mid_traffic(dut):
 # Throughput
 
 
-async def throughput(dut, det_mode, k, target):
-    env = await start(dut, read_latency=THROUGHPUT_READ_LATENCY)
+class ChannelAheadProbe:
+    """Channel reads of one job against the QRD's takes of its groups, both sampled in the
+    middle of each cycle. At every AR handshake of a group's first channel burst it counts
+    the channels of the job read before it and not yet taken by the QRD, which the
+    interface specification (Group input) keeps below two."""
+
+    def __init__(self, dut, job):
+        self.dut = dut
+        self.job = job
+        self.checker = inside(dut, "u_top.u_core.u_qrd.u_qrd_checker")
+        self.issue = inside(dut, "u_top.u_core.u_re_issue.u_re_issue_checker")
+        self.requests = []
+        self.taken = {}
+        self.issued = []
+        self.task = cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.dut
+        checker = self.checker
+        while True:
+            await FallingEdge(dut.clk)
+            await ReadOnly()
+            if not int(dut.rst_n.value):
+                continue
+
+            # Note group read requests and the QRD's takes of the job's groups
+            if int(dut.m_axi_arvalid.value) and int(dut.m_axi_arready.value) and int(dut.m_axi_arid.value) == 0:
+                self.requests.append((cycle_now(), int(dut.m_axi_araddr.value)))
+            if int(checker.in_valid.value) and int(checker.in_ready.value):
+                info = int(checker.in_info.value) >> QrdProbe.FLAG_BITS
+                group = info & ((1 << QrdProbe.GROUP_BITS) - 1)
+                job_id = (info >> QrdProbe.GROUP_BITS) & ((1 << QrdProbe.JOB_ID_BITS) - 1)
+                if job_id == self.job.job_id:
+                    self.taken[group] = cycle_now()
+            if int(self.issue.re_valid.value):
+                self.issued.append(cycle_now())
+
+    def check(self, log):
+        self.task.cancel()
+        job = self.job
+        size = cpe.channel_bytes(job.layers)
+        starts = {job.channel_addr + index * size: index for index in range(job.group_count)}
+        read = {}
+        for cycle, address in self.requests:
+            if address in starts:
+                read.setdefault(starts[address], cycle)
+        assert len(read) == job.group_count, f"{len(read)} of {job.group_count} channel reads seen"
+        assert len(self.taken) == job.group_count, f"{len(self.taken)} of {job.group_count} groups taken by the QRD"
+
+        # A group taken in the cycle of a channel read still counts as ahead of it
+        ahead = {
+            group: [index for index in range(group) if self.taken[index] >= cycle] for group, cycle in read.items()
+        }
+        gaps = [read[index + 1] - read[index] for index in range(job.group_count - 1)]
+        intervals = [later - earlier for earlier, later in zip(self.issued, self.issued[1:])]
+        assert len(self.issued) == job.group_count * job.res, f"{len(self.issued)} REs issued"
+        log.info(
+            "channel reads %d to %d cycles apart, at most %d channels read and not taken by the QRD at a channel read, "
+            "%d REs issued %d to %d cycles apart",
+            min(gaps), max(gaps), max(len(groups) for groups in ahead.values()), len(self.issued), min(intervals),
+            max(intervals),
+        )  # fmt: skip
+        for group in sorted(ahead):
+            assert len(ahead[group]) < CHANNELS_AHEAD, (
+                f"channel of group {group} read at cycle {read[group]} with groups {ahead[group]} read and "
+                f"not yet taken by the QRD"
+            )
+
+
+async def throughput(dut, det_mode, k, target, read_latency=THROUGHPUT_READ_LATENCY, channels_ahead=False):
+    env = await start(dut, read_latency=read_latency)
     job = descriptor(
         env, layers=8, modulation=2, det_mode=det_mode, k=k, group_rbs=cpe.MIN_RBS, group_count=THROUGHPUT_GROUPS
     )
+    probe = ChannelAheadProbe(dut, job) if channels_ahead else None
 
     async def body():
         first_input = cycle_now()
@@ -2401,9 +2559,11 @@ async def throughput(dut, det_mode, k, target):
         dut._log.info(
             "throughput, mode %d, K %d, 8 layers, 64-QAM, %d groups of %d REs, read latency %d: %.3f cycles per RE "
             "between the first and last status block responses, %.3f from the submit (target %.1f)",
-            det_mode, k, job.group_count, job.res, THROUGHPUT_READ_LATENCY, steady, whole, target,
+            det_mode, k, job.group_count, job.res, read_latency, steady, whole, target,
         )  # fmt: skip
         await env.drain()
+        if probe is not None:
+            probe.check(dut._log)
         assert steady <= target, f"{steady:.3f} cycles per RE, target {target}"
 
     await env.run(body(), 4 * int(target) * THROUGHPUT_GROUPS * 48 + 20000)
@@ -2422,6 +2582,17 @@ async def throughput_kbest8(dut):
 @cocotb.test()
 async def throughput_kbest16(dut):
     await throughput(dut, FORCE_KBEST, 16, 2 * RE_INTERVAL)
+
+
+# The interface specification (Group input) gives the RE rate for read latencies up to 128
+@cocotb.test()
+async def throughput_lmmse_slow_read(dut):
+    await throughput(dut, FORCE_LMMSE, 8, RE_INTERVAL, THROUGHPUT_READ_LATENCY_MAX, channels_ahead=True)
+
+
+@cocotb.test()
+async def throughput_kbest8_slow_read(dut):
+    await throughput(dut, FORCE_KBEST, 8, RE_INTERVAL, THROUGHPUT_READ_LATENCY_MAX, channels_ahead=True)
 
 
 # Short case for the netlist
@@ -2501,6 +2672,7 @@ CASES = {
     "fault_capture_rank_deficient_slow_read": "RANK_DEFICIENT is captured 2,067 cycles after the "
     "channel's last beat at read latency 384 with 4-RB groups",
     "re_room_threshold_in_flight": None,
+    "channel_read_re_room_rule": None,
     "write_bursts_full": None,
     "fault_merge_both_sides": None,
     "abort_flush_channel_packet": None,
@@ -2524,6 +2696,9 @@ CASES = {
     "throughput_lmmse": None,
     "throughput_kbest8": None,
     "throughput_kbest16": None,
+    "throughput_lmmse_slow_read": None,
+    "throughput_kbest8_slow_read": "8.003 cycles per RE at read latency 128, 2,881 cycles between the first "
+    "and last status block responses for 2,880, with every RE issued 8 cycles after the one before",
     "lmmse_then_kbest16": None,
 }
 

@@ -120,6 +120,7 @@ handset and 192 in the CPE), and a row without one says so.
 | CPE RE rate from the first to the last status block response of a 16-group job, LMMSE, 8 layers, 64-QAM, 2-RB groups, read latency 64 | 8 cycles per RE | 8.000 | `make test` (`test_top_cpe[throughput_lmmse]`) |
 | CPE RE rate, K-best K=8, same job | 8 cycles per RE | 7.994 | `make test` (`test_top_cpe[throughput_kbest8]`) |
 | CPE RE rate, K-best K=16, same job | 16 cycles per RE | 15.983 | `make test` (`test_top_cpe[throughput_kbest16]`) |
+| CPE RE rate, LMMSE / K-best K=8, same job at read latency 128 | 8 cycles per RE | 8.000 / 8.003 (known issue) | `make test` (`test_top_cpe[throughput_lmmse_slow_read]`, `[throughput_kbest8_slow_read]`) |
 | LLRs and status of both tops against the fixed-point model | equal | equal in every top-level case | `make test` (`test_top_hs`, `test_top_cpe`) |
 | LLR slope of the fixed-point model against float max-log, 4x4, every modulation, both detectors, uncorrelated channels | None set. The test asks for slope 1 within 0.05. | 0.999 to 1.003 | `make test` (`test_llr_slope`) |
 | LLR scale against float max-log times the gain, 4x4 and 8x8, every modulation, both detectors, 3 channels, at the BER 1e-3 point and 6 dB above | None set. The test asks for a median ratio of 0.9333 to 1.0715 and at most 1e-3 of the signs reversed. | 0.9985 to 1.0211, every one of the 72 points | `make accuracy ACCURACY_ARGS="--no-ml --llr-only"`, and a subset in `make test` (`test_llr_scale`) |
@@ -292,3 +293,12 @@ The test suite passes with these items open. Each has its reason.
     does a CPE memory that holds back the RE packet's reads for long enough. This
     follows from the microarchitecture document (Capture of a singular channel) and has
     not been run, because the sweep stalls the input streams only at random.
+22. At read latency 128, the largest for which the interface specification (Group input)
+    gives the CPE rate, the K=8 job of `test_top_cpe[throughput_kbest8_slow_read]` takes
+    2,881 cycles from the first to the last status block response where 2,880 meet the
+    target, 8.003 cycles per RE. Its 384 REs are issued exactly 8 cycles apart, so the
+    excess lies in when the status blocks of the first and last groups are answered. On a
+    scratch copy of the RTL before the channel count, the same job measured 7.994 with
+    its last response in the same cycle. With the count, the DMA reads the job's channels
+    166 cycles apart (read latency plus 38), against 192 cycles per 2-RB group at the target
+    rate, so the margin shrinks as the read latency grows.
