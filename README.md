@@ -300,5 +300,6 @@ The test suite passes with these items open. Each has its reason.
     excess lies in when the status blocks of the first and last groups are answered. On a
     scratch copy of the RTL before the channel count, the same job measured 7.994 with
     its last response in the same cycle. With the count, the DMA reads the job's channels
-    166 cycles apart (read latency plus 38), against 192 cycles per 2-RB group at the target
-    rate, so the margin shrinks as the read latency grows.
+    166 cycles apart, against 192 cycles per 2-RB group at the target rate. The LMMSE job
+    run at read latencies 64 and 96 read them at least 102 and 134 cycles apart, so the
+    interval is the read latency plus 38 cycles and the margin shrinks as the latency grows.
