@@ -649,7 +649,7 @@ where it differs.
        when a K-best level is laid out.
    * - Input register enable of ``pmd_rinv`` (``in.valid && in.ready``)
      - R inversion
-     - 1,642 loads in the handset netlist (5,480 in the CPE)
+     - 1,640 loads in the handset netlist (5,480 in the CPE)
      - The AND of the selector's output valid and ``!prep_full``, both flops
      - Kept. One gate from flops. The entries outside the job's layers are masked, not
        assigned zero, because an assigned zero maps as a reset under this enable, and the
@@ -790,7 +790,7 @@ Area by unit
 synthesized hierarchy, and ``make unit-bits`` counts the bits that each unit keeps in
 flops, as registers or as arrays of 4,096 bits or fewer, with its adder bits, multipliers
 and macros. The results document (Area by unit) gives both tables for both tops. In the
-handset the K-best unit takes 56.3 % of the area and the QRD 20.8 %, and in the CPE the
+handset the K-best unit takes 56.3 % of the area and the QRD 20.9 %, and in the CPE the
 K-best unit takes 39.2 % and the QRD 37.9 % (``make synth SYNTH_TOP=pmd_top_hs
 ABC_AREA=1`` and ``make synth SYNTH_TOP=pmd_top_cpe ABC_AREA=1 CORNERS=WC``, on the
 current RTL). By bits in flops after every cut, the K-best unit holds 61 % of

@@ -702,7 +702,7 @@ Nets with the most loads
 These are the ten nets with the most loads in each netlist, from ``make fanout``, which
 ``make synth`` runs after synthesis. Loads are counted through buffers and across the kept
 hierarchy, per bit, and a net without an RTL name is named by the cells that drive it. The
-clocks are left out: 82,144 loads on ``clk`` and 149,024 on the gated K-best clock in the
+clocks are left out: 82,154 loads on ``clk`` and 149,559 on the gated K-best clock in the
 handset, and 243,388 and 181,479 in the CPE. The microarchitecture document gives the
 reason each of these nets is kept (Timing), apart from ``rst_n``, which it covers under
 Reset.
@@ -719,7 +719,7 @@ Reset.
      - 3,873 each
    * - ``rst_n``
      - Top
-     - 2,534
+     - 2,549
    * - ``link_next_ctx[20]``, the ``next_ctx`` output of a K-best level
      - ``u_core.u_kbest``
      - 2,463
@@ -731,7 +731,7 @@ Reset.
      - 1,648
    * - ``!(in.ready && in.valid)``, the input register enable
      - ``u_core.u_rinv``
-     - 1,642
+     - 1,640
 
 .. list-table:: CPE
    :header-rows: 1
@@ -777,8 +777,8 @@ of the area is the glue logic of the tops and the core.
      - Macros
      - Share
    * - ``pmd_kbest``
-     - 1,376,453
-     - 170,782
+     - 1,372,639
+     - 170,340
      - 4
      - 56.3 %
      - 1,570,768
@@ -786,17 +786,17 @@ of the area is the glue logic of the tops and the core.
      - 27
      - 39.2 %
    * - ``pmd_qrd``
-     - 480,174
-     - 62,958
+     - 484,434
+     - 63,340
      - 28
-     - 20.8 %
+     - 20.9 %
      - 1,428,799
      - 191,959
      - 104
      - 37.9 %
    * - ``pmd_rinv``
-     - 153,648
-     - 17,771
+     - 153,139
+     - 17,730
      - 0
      - 5.9 %
      - 215,960
@@ -804,8 +804,8 @@ of the area is the glue logic of the tops and the core.
      - 0
      - 5.4 %
    * - ``pmd_mve``
-     - 89,211
-     - 11,481
+     - 89,234
+     - 11,469
      - 16
      - 3.8 %
      - 180,611
@@ -813,17 +813,17 @@ of the area is the glue logic of the tops and the core.
      - 10
      - 4.6 %
    * - ``pmd_list_llr``
-     - 82,791
-     - 9,778
+     - 76,927
+     - 9,523
      - 0
-     - 3.2 %
+     - 3.1 %
      - 92,693
      - 10,917
      - 0
      - 2.2 %
    * - ``pmd_lmmse_llr``
-     - 77,344
-     - 9,197
+     - 76,076
+     - 9,056
      - 5
      - 3.0 %
      - 81,769
@@ -831,8 +831,8 @@ of the area is the glue logic of the tops and the core.
      - 9
      - 2.0 %
    * - ``pmd_pack``
-     - 60,282
-     - 8,803
+     - 61,336
+     - 8,906
      - 10
      - 2.9 %
      - 79,058
@@ -840,8 +840,8 @@ of the area is the glue logic of the tops and the core.
      - 18
      - 2.4 %
    * - ``pmd_ingest``
-     - 47,107
-     - 5,579
+     - 46,030
+     - 5,457
      - 0
      - 1.8 %
      - 78,717
@@ -867,8 +867,8 @@ of the area is the glue logic of the tops and the core.
      - 0
      - 1.1 %
    * - ``pmd_regs``
-     - 11,821
-     - 1,551
+     - 11,855
+     - 1,547
      - 0
      - 0.5 %
      - 13,079
@@ -876,10 +876,10 @@ of the area is the glue logic of the tops and the core.
      - 0
      - 0.3 %
    * - ``pmd_job_queue``
-     - 3,632
-     - 451
+     - 3,703
+     - 460
      - 0
-     - 0.1 %
+     - 0.2 %
      - 7,923
      - 1,047
      - 0
@@ -894,8 +894,8 @@ of the area is the glue logic of the tops and the core.
      - 4
      - 1.5 %
    * - Top
-     - 2,400,116
-     - 303,188
+     - 2,393,026
+     - 302,666
      - 71
      - 100 %
      - 3,850,218

@@ -193,7 +193,7 @@ The test suite passes with these items open. Each has its reason.
    `pmd_ram_1r1w` reads the word that it writes. At the first reset edge the enables still
    hold power-up values and such a read can happen, but its data are discarded (Storage in
    the microarchitecture document). Arrays of 4,096 bits or fewer stay in flops.
-4. The area, 303,188 um^2 for the handset and 507,129 um^2 for the CPE, is far above the
+4. The area, 302,666 um^2 for the handset and 507,129 um^2 for the CPE, is far above the
    design review's estimate, which no document records, and the K-best levels hold 61 % of
    the handset's bits in flops (results document, Area by unit). Every item without a
    throughput reason that the microarchitecture document lists has been cut. The last but
