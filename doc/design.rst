@@ -649,7 +649,7 @@ where it differs.
        when a K-best level is laid out.
    * - Input register enable of ``pmd_rinv`` (``in.valid && in.ready``)
      - R inversion
-     - 1,640 loads in the handset netlist (5,480 in the CPE)
+     - 1,640 loads in the handset netlist (5,495 in the CPE)
      - The AND of the selector's output valid and ``!prep_full``, both flops
      - Kept. One gate from flops. The entries outside the job's layers are masked, not
        assigned zero, because an assigned zero maps as a reset under this enable, and the
@@ -657,8 +657,9 @@ where it differs.
        normalizer's capture is written the same way for the same reason.
    * - ``prep_take`` of ``pmd_rinv``
      - R inversion
-     - 6,172 loads in the CPE netlist: the inverse stage registers (``inverse_q_re``,
-       ``inverse_tree_re`` and the rest) and the start of the back substitution
+     - The inverse stage registers (``inverse_q_re``, ``inverse_tree_re`` and the rest)
+       and the start of the back substitution, 6,172 loads in the previous CPE netlist.
+       In the current one it is not among the ten nets with the most loads.
      - The AND of the prep stage's done term and ``!inverse_full``. The done term compares
        the count of returned reciprocals with the expected count and checks the stage's
        full, issue, diagonal and settle flops.
@@ -667,7 +668,7 @@ where it differs.
        sub-module and each wrapper drives the back substitution's start from a flop.
    * - ``inverse_take`` of ``pmd_rinv``
      - R inversion
-     - 5,374 loads in the CPE netlist: the parameter registers that the filter stage
+     - 5,376 loads in the CPE netlist: the parameter registers that the filter stage
        loads (``param.kb_r_re``, ``param.kb_r_im`` and the rest) and the start of the
        filter and scale
      - The AND of ``inverse_full``, the back-substitution's done flop and the filter
@@ -675,7 +676,7 @@ where it differs.
      - Kept. One gate from flops.
    * - ``out.valid`` of ``pmd_qrd`` (``qrd_out.valid``)
      - QRD, selector
-     - 4,704 loads in the CPE netlist: the selector's metric registers, which take the
+     - 4,710 loads in the CPE netlist: the selector's metric registers, which take the
        group's R and Q
      - The QRD's output valid flop, ANDed with ``!metric_valid`` at the selector
      - Kept. One gate from flops.
@@ -791,7 +792,7 @@ synthesized hierarchy, and ``make unit-bits`` counts the bits that each unit kee
 flops, as registers or as arrays of 4,096 bits or fewer, with its adder bits, multipliers
 and macros. The results document (Area by unit) gives both tables for both tops. In the
 handset the K-best unit takes 56.3 % of the area and the QRD 20.9 %, and in the CPE the
-K-best unit takes 39.2 % and the QRD 37.9 % (``make synth SYNTH_TOP=pmd_top_hs
+K-best unit takes 39.2 % and the QRD 37.8 % (``make synth SYNTH_TOP=pmd_top_hs
 ABC_AREA=1`` and ``make synth SYNTH_TOP=pmd_top_cpe ABC_AREA=1 CORNERS=WC``, on the
 current RTL). By bits in flops after every cut, the K-best unit holds 61 % of
 the handset and 40 % of the CPE, and the QRD 22 % and 39 %. R inversion comes next in

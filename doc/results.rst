@@ -703,9 +703,11 @@ These are the ten nets with the most loads in each netlist, from ``make fanout``
 ``make synth`` runs after synthesis. Loads are counted through buffers and across the kept
 hierarchy, per bit, and a net without an RTL name is named by the cells that drive it. The
 clocks are left out: 82,154 loads on ``clk`` and 149,559 on the gated K-best clock in the
-handset, and 243,388 and 181,479 in the CPE. The microarchitecture document gives the
+handset, and 243,400 and 182,017 in the CPE. The microarchitecture document gives the
 reason each of these nets is kept (Timing), apart from ``rst_n``, which it covers under
-Reset.
+Reset. The load enable of the CPE's inverse stage (``prep_take`` of ``u_core.u_rinv``) had
+6,172 loads in the previous CPE netlist. It is not among the ten of this one, so the report
+gives no count for it.
 
 .. list-table:: Handset
    :header-rows: 1
@@ -744,15 +746,15 @@ Reset.
        the QRD steps
      - ``u_core.u_qrd``
      - 7,745 each
-   * - ``prep_take``, the load of the inverse stage
-     - ``u_core.u_rinv``
-     - 6,172
    * - ``!(in.ready && in.valid)``, the input register enable
      - ``u_core.u_rinv``
-     - 5,480
+     - 5,495
    * - ``inverse_take``, the load of the filter stage
      - ``u_core.u_rinv``
-     - 5,374
+     - 5,376
+   * - ``!(in.ready && in.valid)``, the metric register enable
+     - ``u_core.u_select``
+     - 4,710
 
 Area by unit
 ~~~~~~~~~~~~
@@ -761,8 +763,10 @@ The cells and area of each unit come from the synthesized hierarchy of the two n
 above. The DMA row adds up the cells and area of the four kept modules that it names. Its
 macros also count the 2 of the write engine's buffer RAM (``u_buffer_ram`` of
 ``pmd_dma_write``), which is outside those modules, so the column adds up to the top's
-188. The share is of the top's area, and the rest
-of the area is the glue logic of the tops and the core.
+188. The share is of the top's area. The rest of the area is the glue logic of the tops and
+the core, and in the CPE also the DMA's ring reader (``pmd_dma_ring``, 417 um^2), its fault
+merge (``pmd_dma_fault_merge``, 151 um^2) and the write engine's buffer RAM (459 um^2),
+which lie outside the four modules of the DMA row.
 
 .. list-table::
    :header-rows: 1
@@ -781,8 +785,8 @@ of the area is the glue logic of the tops and the core.
      - 170,340
      - 4
      - 56.3 %
-     - 1,570,768
-     - 198,803
+     - 1,568,522
+     - 198,718
      - 27
      - 39.2 %
    * - ``pmd_qrd``
@@ -790,17 +794,17 @@ of the area is the glue logic of the tops and the core.
      - 63,340
      - 28
      - 20.9 %
-     - 1,428,799
-     - 191,959
+     - 1,426,799
+     - 191,743
      - 104
-     - 37.9 %
+     - 37.8 %
    * - ``pmd_rinv``
      - 153,139
      - 17,730
      - 0
      - 5.9 %
-     - 215,960
-     - 27,173
+     - 216,192
+     - 27,237
      - 0
      - 5.4 %
    * - ``pmd_mve``
@@ -808,26 +812,26 @@ of the area is the glue logic of the tops and the core.
      - 11,469
      - 16
      - 3.8 %
-     - 180,611
-     - 23,469
+     - 181,245
+     - 23,665
      - 10
-     - 4.6 %
+     - 4.7 %
    * - ``pmd_list_llr``
      - 76,927
      - 9,523
      - 0
      - 3.1 %
-     - 92,693
-     - 10,917
+     - 86,119
+     - 10,581
      - 0
-     - 2.2 %
+     - 2.1 %
    * - ``pmd_lmmse_llr``
      - 76,076
      - 9,056
      - 5
      - 3.0 %
-     - 81,769
-     - 10,109
+     - 80,677
+     - 10,012
      - 9
      - 2.0 %
    * - ``pmd_pack``
@@ -835,8 +839,8 @@ of the area is the glue logic of the tops and the core.
      - 8,906
      - 10
      - 2.9 %
-     - 79,058
-     - 11,973
+     - 78,981
+     - 11,979
      - 18
      - 2.4 %
    * - ``pmd_ingest``
@@ -844,17 +848,17 @@ of the area is the glue logic of the tops and the core.
      - 5,457
      - 0
      - 1.8 %
-     - 78,717
-     - 9,713
+     - 81,253
+     - 9,922
      - 0
-     - 1.9 %
+     - 2.0 %
    * - ``pmd_re_issue``
      - 7,876
      - 3,288
      - 8
      - 1.1 %
-     - 11,268
-     - 5,908
+     - 11,190
+     - 5,900
      - 16
      - 1.2 %
    * - ``pmd_select``
@@ -871,8 +875,8 @@ of the area is the glue logic of the tops and the core.
      - 1,547
      - 0
      - 0.5 %
-     - 13,079
-     - 1,691
+     - 13,134
+     - 1,695
      - 0
      - 0.3 %
    * - ``pmd_job_queue``
@@ -880,8 +884,8 @@ of the area is the glue logic of the tops and the core.
      - 460
      - 0
      - 0.2 %
-     - 7,923
-     - 1,047
+     - 8,134
+     - 1,067
      - 0
      - 0.2 %
    * - ``pmd_dma`` (read, write burst, write pack, write track)
@@ -889,8 +893,8 @@ of the area is the glue logic of the tops and the core.
      - Not in this build
      - Not in this build
      - Not in this build
-     - 50,760
-     - 7,657
+     - 50,960
+     - 7,683
      - 4
      - 1.5 %
    * - Top
@@ -898,8 +902,8 @@ of the area is the glue logic of the tops and the core.
      - 302,666
      - 71
      - 100 %
-     - 3,850,218
-     - 507,129
+     - 3,842,019
+     - 506,910
      - 188
      - 100 %
 

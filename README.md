@@ -193,7 +193,7 @@ The test suite passes with these items open. Each has its reason.
    `pmd_ram_1r1w` reads the word that it writes. At the first reset edge the enables still
    hold power-up values and such a read can happen, but its data are discarded (Storage in
    the microarchitecture document). Arrays of 4,096 bits or fewer stay in flops.
-4. The area, 302,666 um^2 for the handset and 507,129 um^2 for the CPE, is far above the
+4. The area, 302,666 um^2 for the handset and 506,910 um^2 for the CPE, is far above the
    design review's estimate, which no document records, and the K-best levels hold 61 % of
    the handset's bits in flops (results document, Area by unit). Every item without a
    throughput reason that the microarchitecture document lists has been cut. The last but
@@ -247,8 +247,9 @@ The test suite passes with these items open. Each has its reason.
     checked in simulation only. The context and packer proofs are of the handset build.
 14. The nets above 2,000 loads in the synthesized tops are kept until their units are laid
     out (Timing in the microarchitecture document). Apart from `rst_n` they are at most a
-    few gates from flops, and for `prep_take` of the R inversion (6,172 loads in the CPE)
-    no fix has been chosen. The RE issue decides each issue in the cycle in which it reads
+    few gates from flops, and for `prep_take` of the R inversion no fix has been chosen. It
+    had 6,172 loads in the previous CPE netlist and is not among the ten nets with the most
+    loads of the current one. The RE issue decides each issue in the cycle in which it reads
     the RE buffer's macros, and its own layout has +271.9 ps of setup slack at the slow
     corner (`make pnr SYNTH_TOP=pmd_re_issue_syn`), on a path from the abort input through
     the bank select to a read-enable latch (results document, Layout).
