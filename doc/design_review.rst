@@ -460,7 +460,8 @@ last row was found by the full-top synthesis that the review asked for.
        SYNTH_TOP=pmd_top_hs`` with the R inversion fixed (+464.1 ps); ``make synth
        SYNTH_TOP=pmd_qrd_norm SYNTH_PARAMS="NR 8 NT_MAX 8"`` (the CPE's size), -283.1 ps before and +394.4 ps after the
        normalizer fix; ``make synth SYNTH_TOP=pmd_top_cpe`` with it, +409.8 ps at the slow
-       corner (results document, Full tops)
+       corner (RTL before the latches at the RAM macro inputs), and +183.3 ps in the
+       release netlist (results document, Full tops)
 
 Physical design
 ---------------

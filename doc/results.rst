@@ -633,14 +633,11 @@ start at ``rst_n``, which is one unbuffered net before placement. The CPE's timi
 needs about 13.5 GB for one corner, so its slow corner is timed by ``make synth`` with
 ``CORNERS=WC`` and its fast corner afterwards by ``make synth-timing``.
 
-Both netlists below are of the current flop map and of the RTL before three later
-changes: the list LLR unit's scaling split over two more stages (its own synthesis is in
-Synthesis of units), the CPE DMA's hold of a channel read for RE buffer room, and the
-removal of an unused K-best output port. The full tops have not been synthesized again
-since, because each run takes over an hour and 10 to 14 GB beside the layouts. The slack of all paths includes
-those that start at ``rst_n``. The worst setup path of both tops at the slow corner ends
-at a latch at a RAM macro input, where the slack is taken at the latch's opening edge, the
-falling edge, before any borrowing (Layout), so it understates the margin of that path.
+Both netlists below are of the release RTL, with the current flop map. The slack of all
+paths includes those that start at ``rst_n``. The worst setup path of both tops at the slow
+corner ends at a latch at a RAM macro input, where the slack is taken at the latch's
+opening edge, the falling edge, before any borrowing (Layout), so it understates the
+margin of that path.
 
 .. list-table::
    :header-rows: 1
@@ -655,40 +652,33 @@ falling edge, before any borrowing (Layout), so it understates the margin of tha
      - Run time, peak memory
      - Command
    * - ``pmd_top_hs``
-     - 2,400,116
-     - 303,188
+     - 2,393,026
+     - 302,666
      - 71
-     - +64.2 / +640.5 ps
+     - +211.0 / +709.1 ps
      - +73.8 / +36.7 ps
-     - 1 h 12 min, 10.5 GB, beside the CPE's run
+     - 49 min, 10.5 GB, beside a layout of 11.7 GB
      - ``make synth SYNTH_TOP=pmd_top_hs ABC_AREA=1``
    * - ``pmd_top_cpe``
-     - 3,850,218
-     - 507,129
+     - 3,842,019
+     - 506,910
      - 188
-     - +182.3 / +340.2 ps
+     - +183.3 / +340.2 ps
      - +73.8 / +36.7 ps
-     - 1 h 43 min and 13.6 GB beside the handset's run, then 6 min 49 s and 13.6 GB
+     - 1 h 20 min and 13.5 GB, then 5 min 29 s and 13.6 GB
      - ``make synth SYNTH_TOP=pmd_top_cpe ABC_AREA=1 CORNERS=WC``, then ``make
        synth-timing SYNTH_TOP=pmd_top_cpe CORNERS=BC``
-   * - ``pmd_top_cpe``, RTL before the latches at the RAM macro inputs
-     - 3,842,558
-     - 505,442
-     - 188
-     - +409.8 ps at the slow corner, at ``prdata``
-     - +47.8 ps at the slow corner, at an LMMSE LLR store macro
-     - 1 h 29 min, 13.5 GB
-     - ``make synth SYNTH_TOP=pmd_top_cpe ABC_AREA=1 CORNERS=WC``
 
-The worst setup path of both tops at the slow corner runs from ingest's fault staging
-register into the RE issue, to the write-enable latch of an RE buffer macro. The report
+The worst setup path of both tops at the slow corner starts at the R inversion's K-best
+parameter register (``param.kb_r_re``) and ends at a write-data latch of a K-best row store
+macro (level 1 in the handset, level 7 in the CPE), through the pivot square of the row
+store's write word, which has no register after it (README, Known issues). The report
 names only the worst path, so the worst path into a flop of these two netlists is not
-given. In the CPE before the latches it ended at the APB read data. At the fast corner
-the CPE's worst path starts at ``rst_n`` and ends at a write-data latch of the DMA's write
-buffer, and from flops and the other inputs its worst is +691.3 ps at ``prdata``. The QRD normalizer's
-captured channel, which missed setup by 1,158.4 ps in the CPE before its layers were
-masked (design review RR7), meets it in both CPE netlists, because no path of either
-misses.
+given. At the fast corner the handset's worst path ends at the same latch. The CPE's starts at
+``rst_n`` and ends at a write-data latch of the DMA's write buffer, and from flops and the
+other inputs its worst is +682.5 ps at ``prdata``. The QRD normalizer's captured channel,
+which missed setup by 1,158.4 ps in the CPE before its layers were masked (design review
+RR7), meets it in the CPE netlist, because no path of it misses.
 
 The worst hold paths at both corners now end at flops of ingest's normalizer, and no
 macro pin is among them, because every macro input comes from a latch. These figures are
