@@ -1146,25 +1146,25 @@ row is one run. Memory is the peak resident size of the largest process.
      - Synthesis 101 s and 0.38 GB
      - ``make gate-x GATE_TOP=pmd_job_queue_tb
        GATE_NETLIST=build/syn/pmd_job_queue_tb_flow_map/results/asap7/pmd_job_queue_tb/base/1_2_yosys.v``
-   * - ``pmd_top_hs`` with ``ABC_AREA=1`` (2,400,116 cells with 71 macros)
+   * - ``pmd_top_hs`` with ``ABC_AREA=1`` (2,393,026 cells with 71 macros), release RTL
      - From X, 1 reset cycle, 200 idle cycles, an APB read and an APB write, primitive
        netlist
      - Every control output known for the 214 cycles after reset, STATUS reads 0
-     - Rewrite 24 s, compile 71 s and 6.9 GB, run 51 s and 1.8 GB
+     - 2 min 15 s: rewrite 25 s, compile 62 s and 6.9 GB, run 47 s and 1.8 GB
      - ``make gate-x GATE_TOP=pmd_top_hs`` after ``make synth SYNTH_TOP=pmd_top_hs
        ABC_AREA=1``
-   * - ``pmd_top_cpe`` with ``ABC_AREA=1`` (3,850,218 cells with 188 macros)
+   * - ``pmd_top_cpe`` with ``ABC_AREA=1`` (3,842,019 cells with 188 macros), release RTL
      - The same
      - Every control output known for the 214 cycles after reset, STATUS reads 0
-     - 4 min 39 s: rewrite 40 s, compile 143 s and 11.3 GB, run 96 s and 3.0 GB
+     - 4 min 40 s: rewrite 39 s, compile 146 s and 11.3 GB, run 94 s and 3.0 GB
      - ``make gate-x GATE_TOP=pmd_top_cpe`` after ``make synth SYNTH_TOP=pmd_top_cpe
        ABC_AREA=1 CORNERS=WC``
    * - The same handset netlist, built as block libraries
      - ``test_top_hs[lmmse_then_kbest16]`` in Verilator
      - Passed: 4 frames bit-exact, detectors LMMSE, LMMSE, K-best, K-best, registers and
        completion records equal
-     - 38 min with every library built anew (37 min 5 s of it, beside the CPE's synthesis),
-       1.92 GB (the ``pmd_mve`` block)
+     - 36 min 40 s with every library built anew (35 min 39 s of it), 1.92 GB (the
+       ``pmd_mve`` block of 89,234 cells)
      - ``make gate GATE_TOP=pmd_top_hs GATE_JOBS=3 GATE_CELLS_AT_ONCE=150000``
    * - A copy of an earlier handset netlist (of the flow's own flop mapping and older RTL)
        with one cell of the LLR output changed (``AO21x1`` to ``OA21x2`` at
@@ -1186,7 +1186,7 @@ the DMA files of ``rtl/pmd_cpe.f`` with the package, the interfaces and the RAM 
      rtl/pmd_dma_write.sv rtl/pmd_dma_fault_merge.sv rtl/pmd_dma_read_side.sv rtl/pmd_dma.sv \
      rtl/pmd_axi_write_port.sv rtl/pmd_axi_read_port.sv syn/pmd_dma_syn.sv"
 
-Verilator needs about 21 kB a cell (1.92 GB for the ``pmd_mve`` block of 89,211 cells in the
+Verilator needs about 21 kB a cell (1.92 GB for the ``pmd_mve`` block of 89,234 cells in the
 handset block build above), about 50 GB for the handset netlist and 80 GB for the
 CPE netlist built flat (an extrapolation), so ``make gate`` builds a top as block
 libraries, one per kept module of 10,000 cells or more. ``make gate GATE_TOP=pmd_top_cpe``

@@ -146,6 +146,10 @@ handset and 192 in the CPE), and a row without one says so.
 | Line and branch coverage of `rtl/` | 90 % | 92.1 % lines, 92.4 % branches | `make coverage` |
 | Checker cover points required in their builds by `dv/cover_points.csv` | every one hit | 157 of 157 | `make coverage` |
 | Mutants killed or proved equivalent, 38 rows (32 core, 6 DMA) | at most 2 waived | 32 killed, 5 proved, 1 waived | `make mutants` |
+| Worst setup / hold slack of the handset top at 425 MHz before placement, slow / fast corner | 0 ps or more | setup +211.0 / +709.1 ps, hold +73.8 / +36.7 ps | `make synth SYNTH_TOP=pmd_top_hs ABC_AREA=1` |
+| The same, CPE top | 0 ps or more | setup +183.3 / +340.2 ps, hold +73.8 / +36.7 ps | `make synth SYNTH_TOP=pmd_top_cpe ABC_AREA=1 CORNERS=WC`, then `make synth-timing SYNTH_TOP=pmd_top_cpe CORNERS=BC` |
+| Handset netlist under a top-level test, LLRs, status, records and registers against the model | equal | equal (`test_top_hs[lmmse_then_kbest16]`) | `make gate GATE_TOP=pmd_top_hs` |
+| Both netlists started from X with one reset cycle | every control output known | known for the 214 cycles after reset in both | `make gate-x GATE_TOP=pmd_top_hs`, `make gate-x GATE_TOP=pmd_top_cpe` |
 
 Synthesis, layout and gate-level runs, with the area and bits of every unit, are in the
 results document. The full design is far above 40,000 cells, so `make pnr` lays it out
@@ -254,13 +258,11 @@ The test suite passes with these items open. Each has its reason.
     the RE buffer's macros, and its own layout has +271.9 ps of setup slack at the slow
     corner (`make pnr SYNTH_TOP=pmd_re_issue_syn`), on a path from the abort input through
     the bank select to a read-enable latch (results document, Layout).
-15. The full tops have not been synthesized on this RTL. Both netlists of the results
-    document (Full tops) are of the RTL before the list LLR unit's added stages, the CPE
-    DMA's channel-read hold and channel count, and the VERSION register, and the
-    gate-level runs on them (`make gate-x` of both, `make gate` of the handset with
-    `test_top_hs[lmmse_then_kbest16]`) do not include those changes. The CPE top has run
-    at RTL only and its DMA at gate level through a wrapper, and no gate-level run has a
-    routed netlist or delays (results document, Gate-level runs).
+15. The gate-level runs simulate the synthesized netlists of both tops without delays, and
+    no routed netlist has been simulated (results document, Gate-level runs). The CPE
+    netlist has run from X only (`make gate-x`), and the CPE's gate-level run with test
+    traffic is the DMA through its wrapper, on a netlist of earlier DMA RTL (`make gate
+    GATE_TOP=pmd_dma_syn`).
 16. The K-best clock gate opens for a K-best group at the R inversion's input, 75 to 78
     cycles in the handset and 273 to 280 in the CPE before the group's parameter
     broadcast, so the gated domain idles that long (design review AR7). Its power has not
