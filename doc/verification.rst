@@ -1384,9 +1384,9 @@ and prints the log of each background step once it has waited for it, lint and e
 after the coverage step and the proofs at the end. Every step prints the seconds since the
 start of the run.
 
-The last run passed in 748 s (12.5 minutes) against the 30 minutes aimed at, on a clean
-clone with an empty HOME and an empty compiler cache, on the 8-core machine. It left
-3.3 GB in ``build``. The runner deletes the precompiled
+The last run passed in 845 s (14 minutes) against the 30 minutes aimed at, on a clean
+clone with an empty HOME and an empty compiler cache, on the 8-core machine, beside a
+gate-level build of 4 jobs. It left 3.3 GB in ``build``. The runner deletes the precompiled
 headers of each model once it is linked, because they took 5 GB of a run. An earlier CI
 run failed most of its mutant builds and proofs with no failing test, as a full disk would
 make them fail, so ``.ci/run`` now stops at once when less than 6 GB is free.
@@ -1394,16 +1394,17 @@ make them fail, so ``.ci/run`` now stops at once when less than 6 GB is free.
 ==================================== ======== ==========================================
 Step                                 Time     Result
 ==================================== ======== ==========================================
-Packages, disk and tool check        1 s
-``make lint``, in the background     30 s     PASS
-``make elab``, in the background     67 s     PASS
-``make coverage`` (6 test jobs)      437 s    423 passed and 1 expected failure
-                                              (``fault_capture_rank_deficient_2rb`` of
-                                              the CPE top, which the channel count has
-                                              fixed since), 92.1 % lines, 92.4 %
-                                              branches, 155 of 155 required cover points
-``make mutants``                     303 s    32 killed, 5 proved, 1 waived
-``make formal``, in the background   175 s    21 tasks PASS, done during the coverage step
+Packages, disk and tool check        2 s
+``make lint``, in the background     38 s     PASS
+``make elab``, in the background     93 s     PASS
+``make coverage`` (6 test jobs)      519 s    431 passed and 2 expected failures, the
+                                              known issues
+                                              ``fault_capture_rank_deficient_slow_read``
+                                              and ``throughput_kbest8_slow_read`` of the
+                                              CPE top, 92.1 % lines, 92.5 % branches,
+                                              157 of 157 required cover points
+``make mutants``                     316 s    32 killed, 5 proved, 1 waived
+``make formal``, in the background   229 s    21 tasks PASS, done during the coverage step
 ==================================== ======== ==========================================
 
 An earlier run, before the builds were shared, took 44 minutes 27 seconds, 1,652 s of it in ``make
@@ -1456,9 +1457,9 @@ runs it in place of a plain ``make test``.
 Measure                                          Result       Run
 ================================================ ============ ============================
 Lines of ``rtl/``                                92.1 %       ``make coverage``
-Branches of ``rtl/``                             92.4 %       ``make coverage``
-Cover points by checker and build                194          ``make coverage``
-Required cover points hit, by checker and build  155 of 155   ``make coverage``
+Branches of ``rtl/``                             92.5 %       ``make coverage``
+Cover points by checker and build                196          ``make coverage``
+Required cover points hit, by checker and build  157 of 157   ``make coverage``
 ================================================ ============ ============================
 
 Lines and branches are also counted per instance. Functions that run only at elaboration,
@@ -1509,7 +1510,8 @@ You can run it alone on a merged file with
 ``python3 dv/cover_points.py build/coverage/coverage.dat``.
 
 The table above is from the CI run (see Continuous integration), in which ``make
-coverage`` passed 427 tests on the default seeds, with no expected failure. The five
+coverage`` passed 431 tests on the default seeds, with the 2 expected failures of the
+known issues. The five
 cases below were
 added to reach points that the suite had missed. Before them, 119 of the then 124 required
 points were hit.

@@ -143,7 +143,7 @@ handset and 192 in the CPE), and a row without one says so.
 | Group contexts: ingest allocates only a free one, in order, and the packer frees only one it holds, with reset in any cycle | proof | proved (k-induction, assume-guarantee at the packer's ports) | `make formal` (`pmd_normalize.prove`, `pmd_pack.prove`) |
 | Packer drain reads every RE of a group once and in order (only those issued if the group is aborted), and sends all its data beats before its status beat | proof | proved (k-induction, packer table and RE issue modeled) | `make formal` (`pmd_pack_order.prove`) |
 | Cycles from the job queue's last status input of the oldest job to its record push | 5 from the beat leaving the block | 1, proved (k-induction) | `make formal` (`pmd_job_queue.handset`, `.cpe`) |
-| Line and branch coverage of `rtl/` | 90 % | 92.1 % lines, 92.4 % branches | `make coverage` |
+| Line and branch coverage of `rtl/` | 90 % | 92.1 % lines, 92.5 % branches | `make coverage` |
 | Checker cover points required in their builds by `dv/cover_points.csv` | every one hit | 157 of 157 | `make coverage` |
 | Mutants killed or proved equivalent, 38 rows (32 core, 6 DMA) | at most 2 waived | 32 killed, 5 proved, 1 waived | `make mutants` |
 | Worst setup / hold slack of the handset top at 425 MHz before placement, slow / fast corner | 0 ps or more | setup +211.0 / +709.1 ps, hold +73.8 / +36.7 ps | `make synth SYNTH_TOP=pmd_top_hs ABC_AREA=1` |
@@ -225,8 +225,7 @@ The test suite passes with these items open. Each has its reason.
 7. Five mutants (M01, M07, M14, M20, M28) are proved equivalent by eqy at reduced array
    sizes (NR 2 and NT_MAX 2 or 4), and each proof file says why these sizes are enough.
    M31 is waived, because a proof over a whole K-best level does not finish in CI time. A
-   waived or proved mutant runs the handset tests only. The mutant figures are of the CI
-   run, on the RTL before the channel count changed `pmd_dma_read`, where M36 to M38 lie.
+   waived or proved mutant runs the handset tests only.
 8. The K-best sorter engine of an RE is implied by the RE issue's intervals and not
    carried in the tag, so only the engine-busy assertion of `pmd_kbest_sorter_checker`
    would see a mismatch.
