@@ -482,15 +482,20 @@ offered once the packet's first burst has been issued, without waiting for its d
 because an RE packet of a 4-RB group is larger than the RE stream buffer.
 
 The channel matrix of a group is read only when the core's RE buffer, which holds 512 REs,
-has room for every RE of the group, every RE whose beats the DMA has requested and not yet
-passed to ingest (a part RE counted whole), and 3 REs more. The room is taken a cycle old.
+has room, counted in stream beats, for the group's whole RE packet, every beat that the RE
+stream buffer holds or has reserved for a burst in flight, and 3 REs more. The 3 REs cover
+the beats on their way from the stream buffer into the RE buffer (the beat in the stream's
+output register, ingest's input buffer and an RE whose lanes are part written). The room
+is taken a cycle old.
 Ingest therefore never waits for RE buffer room between the read of a channel and the end
 of its group's RE packet, and a channel reaches the QRD soon after it is read, whatever
 the RE rate. With a slow detector (K=16) the channel read waits instead, and the wait
 costs no throughput, because the RE buffer holds far more REs than one read latency
 covers. A channel matrix is also read only while fewer than two channel matrices whose
 reads have been issued are still to be taken by the QRD, which takes one every 144 cycles,
-so a channel never queues behind more than one other group on its way to the QRD.
+so a channel never queues behind more than one other group on its way to the QRD. A group
+that gets no QRD (MALFORMED, BUS_ERROR or of an aborted job) leaves that count when ingest
+allocates its context, or at the abort.
 
 An error response on any beat of a group's reads makes the group BUS_ERROR. The failing
 beat's data is replaced by zero and the packet is passed on whole, and the group then
