@@ -1166,6 +1166,13 @@ row is one run. Memory is the peak resident size of the largest process.
      - 36 min 40 s with every library built anew (35 min 39 s of it), 1.92 GB (the
        ``pmd_mve`` block of 89,234 cells)
      - ``make gate GATE_TOP=pmd_top_hs GATE_JOBS=3 GATE_CELLS_AT_ONCE=150000``
+   * - The same CPE netlist, built as block libraries (118 and the top)
+     - ``test_top_cpe[lmmse_then_kbest16]`` in Verilator
+     - Passed: 4 groups bit-exact in memory (244 lines), detectors LMMSE, LMMSE, K-best,
+       K-best, registers and both completion records equal
+     - 54 min with every library built anew (52 min 31 s of it), 3.85 GB (the ``pmd_mve``
+       block of 181,245 cells), beside a CI run for its first 10 minutes
+     - ``make gate GATE_TOP=pmd_top_cpe GATE_JOBS=4 GATE_CELLS_AT_ONCE=200000``
    * - A copy of an earlier handset netlist (of the flow's own flop mapping and older RTL)
        with one cell of the LLR output changed (``AO21x1`` to ``OA21x2`` at
        ``llr_tdata[59]``), a deliberate test fault
@@ -1189,11 +1196,7 @@ the DMA files of ``rtl/pmd_cpe.f`` with the package, the interfaces and the RAM 
 Verilator needs about 21 kB a cell (1.92 GB for the ``pmd_mve`` block of 89,234 cells in the
 handset block build above), about 50 GB for the handset netlist and 80 GB for the
 CPE netlist built flat (an extrapolation), so ``make gate`` builds a top as block
-libraries, one per kept module of 10,000 cells or more. ``make gate GATE_TOP=pmd_top_cpe``
-runs ``test_top_cpe[lmmse_then_kbest16]`` on the CPE netlist built that way, but it has
-not been run, because the CPE netlist came too late for a block build of its 3.8 million
-cells. The CPE's gate-level test is therefore the DMA through its wrapper, and the CPE top
-runs at RTL only. ``make gate-x`` simulates a primitive netlist, whose cells are checked
+libraries, one per kept module of 10,000 cells or more. ``make gate-x`` simulates a primitive netlist, whose cells are checked
 one by one against the flow's models before it compiles (Cell models in the verification
 document). The whole traces of both cell sets have been compared on the DMA and RE issue
 netlists only, because the handset does not compile with the flow's models in the memory

@@ -1818,7 +1818,5 @@ runs check the control outputs only, and an X held in a data path is not reporte
 it reaches one. Neither set of cell models runs the timing checks of the flow's models,
 because Icarus leaves them out unless ``-gspecify`` is given. The cell check drives one
 cell at a time, so the order of events between cells in one time step is compared only
-through the traces of whole netlists. The CPE case of ``make gate`` has run at RTL only,
-because the CPE netlist has not been built as block libraries, so the CPE's DMA is run
-through its wrapper. Results and measured limits are in the results document (Gate-level
+through the traces of whole netlists. Results and measured limits are in the results document (Gate-level
 runs).

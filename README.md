@@ -148,7 +148,7 @@ handset and 192 in the CPE), and a row without one says so.
 | Mutants killed or proved equivalent, 38 rows (32 core, 6 DMA) | at most 2 waived | 32 killed, 5 proved, 1 waived | `make mutants` |
 | Worst setup / hold slack of the handset top at 425 MHz before placement, slow / fast corner | 0 ps or more | setup +211.0 / +709.1 ps, hold +73.8 / +36.7 ps | `make synth SYNTH_TOP=pmd_top_hs ABC_AREA=1` |
 | The same, CPE top | 0 ps or more | setup +183.3 / +340.2 ps, hold +73.8 / +36.7 ps | `make synth SYNTH_TOP=pmd_top_cpe ABC_AREA=1 CORNERS=WC`, then `make synth-timing SYNTH_TOP=pmd_top_cpe CORNERS=BC` |
-| Handset netlist under a top-level test, LLRs, status, records and registers against the model | equal | equal (`test_top_hs[lmmse_then_kbest16]`) | `make gate GATE_TOP=pmd_top_hs` |
+| Netlist of each top under a top-level test, LLRs, status, records and registers against the model | equal | equal (`test_top_hs[lmmse_then_kbest16]`, `test_top_cpe[lmmse_then_kbest16]`) | `make gate GATE_TOP=pmd_top_hs`, `make gate GATE_TOP=pmd_top_cpe` |
 | Both netlists started from X with one reset cycle | every control output known | known for the 214 cycles after reset in both | `make gate-x GATE_TOP=pmd_top_hs`, `make gate-x GATE_TOP=pmd_top_cpe` |
 
 Synthesis, layout and gate-level runs, with the area and bits of every unit, are in the
@@ -257,11 +257,9 @@ The test suite passes with these items open. Each has its reason.
     the RE buffer's macros, and its own layout has +271.9 ps of setup slack at the slow
     corner (`make pnr SYNTH_TOP=pmd_re_issue_syn`), on a path from the abort input through
     the bank select to a read-enable latch (results document, Layout).
-15. The gate-level runs simulate the synthesized netlists of both tops without delays, and
-    no routed netlist has been simulated (results document, Gate-level runs). The CPE
-    netlist has run from X only (`make gate-x`), and the CPE's gate-level run with test
-    traffic is the DMA through its wrapper, on a netlist of earlier DMA RTL (`make gate
-    GATE_TOP=pmd_dma_syn`).
+15. The gate-level runs simulate the synthesized netlists of both tops without delays, each
+    under one top-level case and from X, and no routed netlist has been simulated (results
+    document, Gate-level runs).
 16. The K-best clock gate opens for a K-best group at the R inversion's input, 75 to 78
     cycles in the handset and 273 to 280 in the CPE before the group's parameter
     broadcast, so the gated domain idles that long (design review AR7). Its power has not
