@@ -1384,9 +1384,9 @@ and prints the log of each background step once it has waited for it, lint and e
 after the coverage step and the proofs at the end. Every step prints the seconds since the
 start of the run.
 
-The last run passed in 845 s (14 minutes) against the 30 minutes aimed at, on a clean
-clone with an empty HOME and an empty compiler cache, on the 8-core machine, beside a
-gate-level build of 4 jobs. It left 3.3 GB in ``build``. The runner deletes the precompiled
+The last run passed in 770 s (13 minutes) against the 30 minutes aimed at, on a clean
+clone with an empty HOME and an empty compiler cache, on the 8-core machine. It left
+3.3 GB in ``build``. The runner deletes the precompiled
 headers of each model once it is linked, because they took 5 GB of a run. An earlier CI
 run failed most of its mutant builds and proofs with no failing test, as a full disk would
 make them fail, so ``.ci/run`` now stops at once when less than 6 GB is free.
@@ -1395,16 +1395,16 @@ make them fail, so ``.ci/run`` now stops at once when less than 6 GB is free.
 Step                                 Time     Result
 ==================================== ======== ==========================================
 Packages, disk and tool check        2 s
-``make lint``, in the background     38 s     PASS
-``make elab``, in the background     93 s     PASS
-``make coverage`` (6 test jobs)      519 s    431 passed and 2 expected failures, the
+``make lint``, in the background     48 s     PASS
+``make elab``, in the background     92 s     PASS
+``make coverage`` (6 test jobs)      504 s    431 passed and 2 expected failures, the
                                               known issues
                                               ``fault_capture_rank_deficient_slow_read``
                                               and ``throughput_kbest8_slow_read`` of the
                                               CPE top, 92.1 % lines, 92.5 % branches,
                                               157 of 157 required cover points
-``make mutants``                     316 s    32 killed, 5 proved, 1 waived
-``make formal``, in the background   229 s    21 tasks PASS, done during the coverage step
+``make mutants``                     256 s    32 killed, 5 proved, 1 waived
+``make formal``, in the background   242 s    21 tasks PASS, done during the coverage step
 ==================================== ======== ==========================================
 
 An earlier run, before the builds were shared, took 44 minutes 27 seconds, 1,652 s of it in ``make
