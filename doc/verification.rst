@@ -715,8 +715,9 @@ by up to 1 buffer beat, with up to 6 stream beats in flight and no RE read out, 
 the first job leaves a free count other than a multiple of 36 less one, which depends on
 how many REs the output path takes before it stops.
 
-``channel_read_re_room_rule`` checks the same hold against the rule of the interface
-specification rather than against the DMA's own compare. On the default seed its channel
+``channel_read_re_room_rule`` checks the same hold against a rule at least as strict as
+that of the interface specification, which also counts the beat in the stream's output
+register, rather than against the DMA's own compare. On the default seed its channel
 bursts from the eleventh group on are issued with exactly the room that the rule asks for,
 51 free REs, but with nothing reserved in the RE stream and its output register empty, so
 the case does not reach a read at the threshold with beats still on their way.

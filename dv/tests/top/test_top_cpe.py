@@ -97,8 +97,6 @@ ABORT_SUMMARY = "job %d aborted: %d groups whole, %d ABORTED, %d never read, %d 
 PACK_CHECKER = "u_top.u_core.u_pack.u_pack_checker"
 MVE_CHECKER = "u_top.u_core.u_mve.u_mve_checker"
 BUILD_VALUE = cpe.NR | cpe.NT_MAX << 4 | pk.SLOTS << 8 | 5 << 12 | 1 << 16
-RELEASE_MAJOR = 1
-RELEASE_MINOR = 0
 
 
 async def start(dut, busy=0.0, read_latency=8, write_latency=4, labels=None, thresholds=None):
@@ -152,7 +150,7 @@ async def register_map(dut):
         build = await env.read(pk.BUILD)
         assert build == BUILD_VALUE, f"BUILD reads {build:#x}, expected {BUILD_VALUE:#x}"
         version = await env.read(pk.VERSION)
-        assert version == RELEASE_MAJOR << 8 | RELEASE_MINOR, f"VERSION reads {version:#x}"
+        assert version == pk.VERSION_VALUE, f"VERSION reads {version:#x}"
         dut._log.info("VERSION reads release %d.%d", version >> 8 & 0xFF, version & 0xFF)
 
         # Check the ring registers' fields and reset values
@@ -1462,6 +1460,14 @@ async def fault_capture_rank_deficient_2rb(dut):
 # Channel read hold at the RE buffer threshold
 
 
+def output_beats(stream):
+    """Stream beats left in the RE stream's output register: both halves of a buffer beat
+    until the low half is sent."""
+    if not int(stream.beat_valid.value):
+        return 0
+    return 1 if int(stream.half.value) else 2
+
+
 class RoomProbe:
     """Cycles in which the DMA holds a group's channel read for RE buffer room alone.
 
@@ -1484,10 +1490,7 @@ class RoomProbe:
 
     def in_flight(self):
         """Stream beats on their way into the RE buffer: output register, input buffer, lanes."""
-        output = 0
-        if int(self.stream.beat_valid.value):
-            output = 1 if int(self.stream.half.value) else 2
-        return output, int(self.ingest.u_re_skid.count.value), int(self.ingest.re_lane.value)
+        return output_beats(self.stream), int(self.ingest.u_re_skid.count.value), int(self.ingest.re_lane.value)
 
     async def _run(self):
         read = self.read
@@ -1598,12 +1601,11 @@ async def re_room_threshold_in_flight(dut):
 
 
 class RoomRuleProbe:
-    """Every channel burst that the DMA issues, against the RE buffer room that the interface
-    specification (Group input) asks for: the group's REs, every RE whose beats the DMA has
-    requested and not yet passed to ingest, and 3 REs more, with the room a cycle old. Beats
-    requested and not yet passed are those reserved in the RE stream buffer and those left in
-    its output register. The count leaves out where the first of them falls in its RE, so it
-    asks for at most what the specification does."""
+    """Every channel burst that the DMA issues, against a rule of RE buffer room at least as
+    strict as that of the interface specification (Group input): the group's REs, the REs of
+    the beats reserved in the RE stream buffer and of those left in its output register, and
+    3 REs more, with the room a cycle old. The specification counts the reserved beats alone
+    and leaves the output register to the 3 spare REs."""
 
     def __init__(self, dut, job):
         self.dut = dut
@@ -1627,9 +1629,7 @@ class RoomRuleProbe:
                 self.held += 1
             if not int(read.issue.value):
                 continue
-            output = 0
-            if int(stream.beat_valid.value):
-                output = 1 if int(stream.half.value) else 2
+            output = output_beats(stream)
             reserved = int(stream.reserved.value)
             pending = -(-(2 * reserved + output) // (2 * RE_BEATS))
             self.issues.append(
@@ -2481,31 +2481,23 @@ class ChannelAheadProbe:
     def __init__(self, dut, job):
         self.dut = dut
         self.job = job
-        self.checker = inside(dut, "u_top.u_core.u_qrd.u_qrd_checker")
+        self.qrd = QrdProbe(dut)
         self.issue = inside(dut, "u_top.u_core.u_re_issue.u_re_issue_checker")
         self.requests = []
-        self.taken = {}
         self.issued = []
         self.task = cocotb.start_soon(self._run())
 
     async def _run(self):
         dut = self.dut
-        checker = self.checker
         while True:
             await FallingEdge(dut.clk)
             await ReadOnly()
             if not int(dut.rst_n.value):
                 continue
 
-            # Note group read requests and the QRD's takes of the job's groups
+            # Note group read requests and issued REs
             if int(dut.m_axi_arvalid.value) and int(dut.m_axi_arready.value) and int(dut.m_axi_arid.value) == 0:
                 self.requests.append((cycle_now(), int(dut.m_axi_araddr.value)))
-            if int(checker.in_valid.value) and int(checker.in_ready.value):
-                info = int(checker.in_info.value) >> QrdProbe.FLAG_BITS
-                group = info & ((1 << QrdProbe.GROUP_BITS) - 1)
-                job_id = (info >> QrdProbe.GROUP_BITS) & ((1 << QrdProbe.JOB_ID_BITS) - 1)
-                if job_id == self.job.job_id:
-                    self.taken[group] = cycle_now()
             if int(self.issue.re_valid.value):
                 self.issued.append(cycle_now())
 
@@ -2519,11 +2511,12 @@ class ChannelAheadProbe:
             if address in starts:
                 read.setdefault(starts[address], cycle)
         assert len(read) == job.group_count, f"{len(read)} of {job.group_count} channel reads seen"
-        assert len(self.taken) == job.group_count, f"{len(self.taken)} of {job.group_count} groups taken by the QRD"
+        taken = {group: cycle for (job_id, group), cycle in self.qrd.accepted.items() if job_id == job.job_id}
+        assert len(taken) == job.group_count, f"{len(taken)} of {job.group_count} groups taken by the QRD"
 
         # A group taken in the cycle of a channel read still counts as ahead of it
         ahead = {
-            group: [index for index in range(group) if self.taken[index] >= cycle] for group, cycle in read.items()
+            group: [index for index in range(group) if taken[index] >= cycle] for group, cycle in read.items()
         }
         gaps = [read[index + 1] - read[index] for index in range(job.group_count - 1)]
         intervals = [later - earlier for earlier, later in zip(self.issued, self.issued[1:])]

@@ -56,8 +56,6 @@ RANK_WORST = {"k": 16, "rbs": 4, "groups": 24, "modulation": 2, "position": "las
 FORCE_LMMSE = fixed.DET_LMMSE
 FORCE_KBEST = fixed.DET_KBEST
 AUTO = fixed.DET_AUTO
-RELEASE_MAJOR = 1
-RELEASE_MINOR = 0
 
 
 async def start(dut, input_busy=0.0, output_busy=0.0, labels=None, thresholds=None):
@@ -1254,7 +1252,7 @@ async def register_map(dut):
         log2_contexts = pk.CONTEXTS.bit_length() - 1
         assert build == 4 | 4 << 4 | pk.SLOTS << 8 | log2_contexts << 12, f"BUILD reads {build:#x}"
         version = await env.read(pk.VERSION)
-        assert version == RELEASE_MAJOR << 8 | RELEASE_MINOR, f"VERSION reads {version:#x}"
+        assert version == pk.VERSION_VALUE, f"VERSION reads {version:#x}"
         dut._log.info("VERSION reads release %d.%d", version >> 8 & 0xFF, version & 0xFF)
 
         # Check byte strobes on a staging word
@@ -1274,7 +1272,7 @@ async def register_map(dut):
         await env.write(pk.ID, 0)
         assert await env.read(pk.ID) == pk.ID_VALUE
         await env.write(pk.VERSION, 0)
-        assert await env.read(pk.VERSION) == RELEASE_MAJOR << 8 | RELEASE_MINOR, "VERSION changed by a write"
+        assert await env.read(pk.VERSION) == pk.VERSION_VALUE, "VERSION changed by a write"
         await env.apb.write(pk.JOB_SUBMIT, 1, strb=0b1110)
         assert (await env.read(pk.STATUS) >> 4) & 7 == 0, "JOB_SUBMIT acted without pstrb[0]"
         dut._log.info("ID, BUILD, VERSION, strobes and unmapped addresses as specified")
