@@ -42,12 +42,12 @@ pins count the ports of the top that was synthesized.
    * - ``pmd_ram_1r1w``, 512 x 64 on four fakeregfile 128x64
      - 518
      - +1,346 ps
-     - Flow
+     - Flow, RTL before the latches at the macro inputs
      - ``make synth SYNTH_TOP=pmd_ram_1r1w SYNTH_PARAMS="DEPTH 512 WIDTH 64"``
    * - ``pmd_ingest`` with ``pmd_re_issue`` (handset, ``DMA 0``), through its test top
      - 40,566 and 8 fakeregfile 128x64, 7,474 um^2, 1,222 pins
      - +828.4 ps
-     - Map, RTL before the sigma precision change
+     - Map, RTL before the sigma precision change and the latches at the macro inputs
      - ``make synth SYNTH_TOP=pmd_ingest_tb SYNTH_PARAMS="DMA 0"
        SYNTH_FILES="rtl/pmd_pkg.sv rtl/pmd_axis_if.sv rtl/pmd_abort_if.sv
        rtl/pmd_job_if.sv rtl/pmd_flush_if.sv rtl/pmd_qrd_in_if.sv
@@ -78,6 +78,11 @@ pins count the ports of the top that was synthesized.
      - +818.1 ps
      - Map
      - ``make synth SYNTH_TOP=pmd_normalize_syn`` with the files of its wrapper row
+
+The ``pmd_ingest`` run is also of the RTL before ingest reported its RE buffer room to the
+DMA, a register that drives no port of the handset test top. It may predate the reset rule
+that took ``rst_n`` off ingest's job start ready (Reset in the microarchitecture document),
+which removes one gate.
 
 ``pmd_dma`` has interface ports, so it is synthesized through a flat-port wrapper in
 ``syn/``, with the DMA files of ``rtl/pmd_cpe.f`` and the package and interfaces that they
@@ -123,7 +128,8 @@ microarchitecture document), except in the QRD tree level row.
      - 0, no unrouted net
      - +136.2 / +519.2 ps
      - +104.1 / +51.5 ps
-     - Map
+     - Map, RTL before the VERSION register and before the register file stopped forcing
+       the K-best clock in reset
      - Within 5 to 48 min and 5.7 GB, three flow threads
      - ``make pnr SYNTH_TOP=pmd_job_queue_tb CORE_UTILIZATION=30 SYNTH_FILES="rtl/pmd_pkg.sv
        rtl/pmd_ctrl_if.sv rtl/pmd_abort_if.sv rtl/pmd_job_if.sv rtl/pmd_table_if.sv
@@ -206,7 +212,7 @@ microarchitecture document), except in the QRD tree level row.
      - 0, no unrouted net
      - +607.3 / +1,512.8 ps
      - +60.8 / +29.3 ps
-     - Flow
+     - Flow, RTL before the sorter numbered loaded parents by its count alone
      - 2 h 26 min (detailed routing 1 h 47 min), 8.9 GB, three flow threads
      - ``make pnr SYNTH_TOP=pmd_kbest_sorter_syn CORE_UTILIZATION=30
        SYNTH_FILES="rtl/pmd_pkg.sv rtl/pmd_kbest_sorter.sv syn/pmd_kbest_sorter_syn.sv"``

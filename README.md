@@ -170,12 +170,15 @@ The test suite passes with these items open. Each has its reason.
    substitution, filter and scale, and ingest's packet reader with the RE buffer at the
    CPE's size (`syn/pmd_ingest_reader_syn.sv`). The `pmd_dma` layout is of the RTL before the
    channel read hold and the channel count, which add two compares to the read burst
-   issue. Layouts of 52,000 to 62,000 placed cells peaked at 16.0 to 20.5 GB on this
-   24 GB machine, so they run one at a time. A layout of the current `pmd_dma` was stopped
-   in detailed routing when memory ran out beside a second layout, and two layouts of
-   `pmd_ingest` through its test top (40,566 cells) did not finish, one for memory and one
-   for time. These parts are timed before placement only, through wrappers at the CPE's
-   size (results document, Synthesis of units): the QRD's R, Q1H and permutation from the
+   issue. The layout of the register file with the job queue is of the RTL before the
+   VERSION register and before the register file stopped forcing the K-best clock in
+   reset, and that of the sorter engine is of the RTL before the sorter numbered loaded
+   parents by its count alone. Layouts of 52,000 to 62,000 placed cells peaked at 16.0 to
+   20.5 GB on this 24 GB machine, so they run one at a time. A layout of the current
+   `pmd_dma` was stopped in detailed routing when memory ran out beside a second layout,
+   and two layouts of earlier `pmd_ingest` RTL through its test top (40,566 cells) did not
+   finish, one for memory and one for time. These parts are timed before placement only,
+   through wrappers at the CPE's size (results document, Synthesis of units): the QRD's R, Q1H and permutation from the
    row-store macro outputs through the permutation select into the selector's first
    stage, with no flop between (+637.6 ps, 71,769 cells), the R inversion's own logic with
    its input stage (+482.4 ps, 67,785 cells) and ingest's normalizer (+818.1 ps). The
