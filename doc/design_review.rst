@@ -38,7 +38,7 @@ Architecture review
        every sorter engine free (the n-th K-best RE uses engine n modulo the engine
        count), and a drain of the K-best path at the RE issue when K falls from above 8
        to 8 or less.
-     - ``test_top_hs[kbest_k_sequence]`` (K 16, 8, 4, 1 with 64-QAM to QPSK and 4 to 1 layers); ``test_kbest`` back_to_back_class_changes; engine-busy assertion in ``pmd_kbest_sorter_checker``
+     - ``test_top_hs[kbest_k_sequence]`` (K 16, 8, 4, 1 with 64-QAM to QPSK and 4 to 1 layers); ``test_kbest`` back_to_back_class_changes; ``engine_free_at_load`` in ``pmd_kbest_sorter_checker``, which fails when an engine is loaded while busy
    * - DR3
      - K-best scale including the gain while the packer applies it again, and a missing
        counter-hypothesis scaled by a gain below one.
@@ -72,12 +72,12 @@ Architecture review
      - high
      - Status after the group's write responses, completion after the last one, and a
        fetch error halts the ring with its own interrupt cause.
-     - ``test_top_cpe[completion_after_last_response]`` (no record or interrupt while the last status block's response is held, and a late error on the last LLR burst completes BUS_ERROR), ``[descriptor_read_error]``, ``[write_errors]``, ``[halted_clear_meets_fetch_error]``; the port monitor checks every status block against the responses of every LLR line of its group, with a probe in ``test_cpe_txn`` that feeds it a status block before the group's last LLR burst
+     - ``test_top_cpe[completion_after_last_response]`` (no record or interrupt while the last status block's response is held, and a late error on the last LLR burst completes BUS_ERROR), ``[descriptor_read_error]``, ``[write_errors]``, ``[halted_clear_meets_fetch_error]``; the port monitor checks every status block against the responses of every LLR line of its group, with the probe ``test_status_order_checker_fires`` in ``test_cpe_txn``, which feeds it a status block before the group's last LLR burst
    * - DR8
      - A soft reset in mid-packet drops a stream handshake and leaves bursts unfinished.
      - high
      - One reset for the whole block, recovery from a stuck job by abort.
-     - ``test_top_hs[reset_mid_traffic]``, ``test_top_cpe[reset_mid_traffic]`` (read and write bursts outstanding); ``test_regs`` reset_first_access_and_mid_traffic; ``test_ingest`` reset_mid_packet
+     - ``test_top_hs[reset_mid_traffic]``, ``test_top_cpe[reset_mid_traffic]`` (read and write bursts outstanding); ``test_top_hs[abort_all_then_clean]`` (the running and the queued job aborted with the LLR stream stalled, then a clean job bit-exact); ``test_regs`` reset_first_access_and_mid_traffic; ``test_ingest`` reset_mid_packet
    * - DR9
      - Abort by slot hits a refilled slot, an abort at the last status beat gives two
        outcomes, and a submit that waits for a free slot deadlocks the CPU.
@@ -85,7 +85,7 @@ Architecture review
      - Abort by job ID, effective only before the last status beat leaves; a submit with
        no free slot returns PSLVERR and sets a sticky bit; the completion FIFO is as deep
        as the slots.
-     - ``test_top_hs[submit_overflow]``; ``test_job_queue`` abort_cases (before, at and after the last status beat) and full_queue_refuses_submit; ``make formal``
+     - ``test_top_hs[submit_overflow]``, ``[meet_abort_last_status]`` (abort while the last status beat is offered and in the cycle of its handshake); ``test_job_queue`` abort_cases (before, at and after the last status beat) and full_queue_refuses_submit; ``make formal`` (``pmd_job_queue.handset``, ``pmd_job_queue.cpe``)
    * - DR10
      - A fault found at ingest reaches its in-order status word after more than 2,000
        cycles.
@@ -94,8 +94,9 @@ Architecture review
        interrupt cause. The CPE DMA reads a group's channel only once the RE buffer can
        take the group's REs, so a channel is never held behind REs on its way to the QRD,
        and only while fewer than two channels are on their way to the QRD.
-     - ``test_top_hs[fault_capture_latency]``, ``test_top_cpe[fault_capture_latency]``
-       (BUS_ERROR and RING_FETCH), ``test_top_cpe[fault_capture_y_overflow]``, and
+     - ``test_top_hs[fault_capture_latency]`` (every code from DESC_FIELD to INPUT_SAT, on
+       LMMSE groups of 4 RBs), ``[fault_capture_abort]`` (ABORTED),
+       ``test_top_cpe[fault_capture_latency]`` (BUS_ERROR and RING_FETCH), ``test_top_cpe[fault_capture_y_overflow]``, and
        ``test_top_cpe[fault_capture_rank_deficient]`` (1,753 cycles, with the channel read
        held for RE buffer room); ``test_dma_read`` channel_paced. With 2-RB groups at K=8,
        ``test_top_cpe[fault_capture_rank_deficient_2rb]`` measured 2,055 cycles until the
@@ -152,7 +153,9 @@ Second review
      - medium
      - The levels of a zero-energy layer keep one child per parent with the PED
        unchanged, and the layer's LLRs are zero from both detectors.
-     - ``test_kbest`` zero_energy_layers; ``test_top_hs[zero_energy_layer]``
+     - ``test_kbest`` zero_energy_layers; ``test_top_cpe[zero_energy_layer]``, whose second job
+       is K-best (K=9, 2 layers, sigma zero), and ``test_top_hs[zero_energy_layer]``, whose
+       jobs are both LMMSE. Both check on the output that the zero layer's LLRs are zero.
    * - SR5
      - After an abort the groups of the job that hold contexts get no status beat, so
        their contexts are never freed and the block hangs after a few aborts.
@@ -202,7 +205,11 @@ CPE DMA review
      - medium
      - The specification requires the interconnect and the memory to share the reset and
        no response to a request from before the reset to arrive after it.
-     - ``test_top_cpe[reset_mid_traffic]`` (memory reset with the block)
+     - ``test_top_cpe[reset_mid_traffic]``. Its memory is not reset in full: it drops the
+       write bursts it holds at the reset but still returns the responses already due, which
+       the block takes after the reset. The case starts its next job only once the last of
+       them is in, so it never has a late response meet a new request, the case that the
+       specification rules out.
    * - CR4
      - Firmware moves the ring with a descriptor read in flight. The read enters after
        RING_TAIL was set equal to RING_HEAD, and the ring then counts 15 unwritten entries.

@@ -1209,7 +1209,7 @@ load average of 13 to 17, 11 to 60 minutes apart. Times are wall time with the p
 time of the task's processes in parentheses, in seconds. The last column is one run of
 ``make formal`` with three jobs. The serial ``make formal`` with two jobs per proof file
 took 2,294 s on this machine in an earlier run and 24 minutes in a CI run. In the last CI
-run, beside the simulations, ``make formal`` took 175 s (Continuous integration).
+run, beside the simulations, ``make formal`` took 242 s (Continuous integration).
 
 ========================= ====== =========== =========== ================
 Task                      Result Before      After       ``make formal``
@@ -1532,13 +1532,14 @@ Point                                    Build              Case                
 153. It has been run alone with ``PMD_COVERAGE=1`` (36 s of simulation after a 6-minute
 build, the point hit in 956 cycles). The write FIFO checker's two points later raised the
 required points to 157, and two CPE top points were then listed as open (README, Known
-issues), which leaves the 155 that the CI run above hit. ``both_detectors_write`` was added
-after that run and makes ``pmd_pack_checker.c_both_detectors_write`` required again in
+issues), which left 155. ``both_detectors_write`` was added next and makes
+``pmd_pack_checker.c_both_detectors_write`` required again in
 ``pmd_top_cpe_tb``, which raises the required points to 156. Run alone with
 ``PMD_COVERAGE=1``, it hit the point in 21 cycles. The channel count then added
 ``pmd_dma_read_burst_checker.c_channel_count_hold``, required in ``pmd_top_cpe_tb`` and
 ``pmd_dma_read_tb``, and the same checker's ``c_reads_full`` was listed as open in
-``pmd_top_cpe_tb``, which leaves 157 required points in the list.
+``pmd_top_cpe_tb``, which leaves 157 required points in the list. The CI run above came
+after all of these and hit every one of the 157.
 
 The run times are those of the coverage builds on the shared machine. every_slot_held also
 passed with the CPE parameters (32 s), in a build without coverage. ``y_overflow_groups``

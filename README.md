@@ -126,7 +126,8 @@ handset and 192 in the CPE), and a row without one says so.
 | LLR scale against float max-log times the gain, 4x4 and 8x8, every modulation, both detectors, 3 channels, at the BER 1e-3 point and 6 dB above | None set. The test asks for a median ratio of 0.9333 to 1.0715 and at most 1e-3 of the signs reversed. | 0.9985 to 1.0211, every one of the 72 points | `make accuracy ACCURACY_ARGS="--no-ml --llr-only"`, and a subset in `make test` (`test_llr_scale`) |
 | BER gap to float64 max-log at 1e-3, 4x4, 3 modulations, 2 detectors, 3 channels | 0.3 dB | -0.10 to +0.09 dB | `make accuracy ACCURACY_ARGS="--build hs"` |
 | The same for the 8x8 model | 0.3 dB | -0.04 to +0.14 dB | `make accuracy ACCURACY_ARGS="--build cpe --no-ml"` |
-| Fault capture after the faulty input, handset, one fault of each class, worst | 2,000 cycles | 571 | `make test` (`test_top_hs[fault_capture_latency]`) |
+| Fault capture after the faulty input, handset, one fault of each code from DESC_FIELD to INPUT_SAT on LMMSE groups of 4 RBs, worst | 2,000 cycles | 571 | `make test` (`test_top_hs[fault_capture_latency]`) |
+| Capture of ABORTED after the ABORT write of a queued job, handset | 2,000 cycles | within the bound (asserted), no figure recorded | `make test` (`test_top_hs[fault_capture_abort]`) |
 | Capture of a received-sample overflow in the last RE, K=16, 4-RB groups, handset / CPE | 2,000 cycles | 14 / 121 | `make test` (`test_top_hs[fault_capture_y_overflow]`, `test_top_cpe[fault_capture_y_overflow]`) |
 | Capture of read BUS_ERROR, write BUS_ERROR and RING_FETCH after the error response | 2,000 cycles | 4 / 3 / 8 | `make test` (`test_top_cpe[fault_capture_latency]`) |
 | Capture of RANK_DEFICIENT after the last beat of a singular channel, CPE, K=16, 4-RB groups, channel read held for RE buffer room | 2,000 cycles | 1,753 | `make test` (`test_top_cpe[fault_capture_rank_deficient]`) |
