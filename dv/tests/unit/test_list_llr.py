@@ -12,13 +12,12 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 import pmd_sim
 from pmd_reset import check_reset_held
 from pmd_tags import CTX, pack_tag, unpack_tag
+from pmd_words import PAM_MAX, Q_MAX, field, label_words, pack, random_labels
 from pmd_model import fixed
 
 PED_W = 20
 PED_MAX = (1 << PED_W) - 1
 LI_W = 24
-Q_MAX = 6
-PAM_MAX = 8
 LEVEL_W = 3
 SCALE_W = 17
 SHIFT_W = 7
@@ -28,41 +27,6 @@ K_MAX = 16
 
 # Scale shifts the model's rsh handles for every PED difference
 SHIFT_RANGE = (-24, 62)
-
-
-
-
-def pack(values, width):
-    word = 0
-    for index, value in enumerate(values):
-        word |= (int(value) & ((1 << width) - 1)) << (index * width)
-    return word
-
-
-def signed_field(word, index, width):
-    value = (word >> (index * width)) & ((1 << width) - 1)
-    return value - (1 << width) if value >> (width - 1) else value
-
-
-def random_labels(rng, modulation, gray):
-    axis_label, bit_map = fixed.default_labels(modulation)
-    axis_bits = fixed.BITS[modulation] // 2
-    if not gray:
-        axis_label = np.array(rng.sample(range(1 << axis_bits), 1 << axis_bits))
-        pairs = [axis * 4 + bit for axis in (0, 1) for bit in range(axis_bits)]
-        bit_map = np.array(rng.sample(pairs, len(pairs)))
-    return axis_label, bit_map
-
-
-def label_words(rng, axis_label, bit_map):
-    """Table words with the unused nibbles and bit 3 of the map nibbles randomized."""
-    axis_word = rng.getrandbits(4 * PAM_MAX)
-    for level, label in enumerate(axis_label):
-        axis_word = (axis_word & ~(15 << (4 * level))) | (int(label) << (4 * level))
-    map_word = rng.getrandbits(4 * Q_MAX)
-    for bit, entry in enumerate(bit_map):
-        map_word = (map_word & ~(7 << (4 * bit))) | (int(entry) << (4 * bit))
-    return axis_word, map_word
 
 
 def random_group(rng, nt_max, modulation=None, layers=None):
@@ -252,7 +216,7 @@ class Bench:
             missing = int(dut.out_missing.value)
             for layer in range(group["layers"]):
                 for b in range(fixed.BITS[group["modulation"]]):
-                    got = signed_field(word, layer * Q_MAX + b, LI_W)
+                    got = field(word, layer * Q_MAX + b, LI_W, signed=True)
                     got_missing = (missing >> (layer * Q_MAX + b)) & 1
                     want, want_missing = int(entry["llr"][layer][b]), int(entry["missing"][layer][b])
                     if got != want or got_missing != want_missing:

@@ -13,6 +13,7 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 import pmd_sim
 from pmd_reset import check_reset_held
 from pmd_tags import CTX, pack_tag, unpack_tag
+from pmd_words import Q_MAX, field, label_words, pack, random_labels
 from pmd_model import fixed
 
 KB_Z_W = 20
@@ -20,49 +21,11 @@ BETA_W = 17
 SCALE_W = 17
 SHIFT_W = 7
 LI_W = 24
-Q_MAX = 6
-PAM_MAX = 8
 
 
 # The model's rsh holds a left shift of the largest product within 64 bits only
 # down to -22, and its rnd takes right shifts up to 62.
 SHIFT_RANGE = (-22, 62)
-
-
-
-
-def pack_signed(values, width):
-    word = 0
-    for index, value in enumerate(values):
-        word |= (int(value) & ((1 << width) - 1)) << (index * width)
-    return word
-
-
-def signed_field(word, index, width):
-    value = (word >> (index * width)) & ((1 << width) - 1)
-    return value - (1 << width) if value >> (width - 1) else value
-
-
-def random_labels(rng, modulation, gray):
-    """Axis labels and bit map, either the default ones or a random non-Gray pair."""
-    axis_label, bit_map = fixed.default_labels(modulation)
-    axis_bits = fixed.BITS[modulation] // 2
-    if not gray:
-        axis_label = np.array(rng.sample(range(1 << axis_bits), 1 << axis_bits))
-        pairs = [axis * 4 + bit for axis in (0, 1) for bit in range(axis_bits)]
-        bit_map = np.array(rng.sample(pairs, len(pairs)))
-    return axis_label, bit_map
-
-
-def label_words(rng, axis_label, bit_map):
-    """Table words with the unused nibbles and bit 3 of the map nibbles randomized."""
-    axis_word = rng.getrandbits(4 * PAM_MAX)
-    for level, label in enumerate(axis_label):
-        axis_word = (axis_word & ~(15 << (4 * level))) | (int(label) << (4 * level))
-    map_word = rng.getrandbits(4 * Q_MAX)
-    for bit, entry in enumerate(bit_map):
-        map_word = (map_word & ~(7 << (4 * bit))) | (int(entry) << (4 * bit))
-    return axis_word, map_word
 
 
 def random_group(rng, nt_max, modulation=None, layers=None, gray=None):
@@ -159,9 +122,9 @@ class Bench:
         axis_word, map_word = label_words(self.rng, group["axis_label"], group["bit_map"])
         dut.param_valid.value = 1
         dut.param_ctx.value = ctx
-        dut.param_beta.value = pack_signed(group["beta"], BETA_W)
-        dut.param_scale.value = pack_signed(group["scale"], SCALE_W)
-        dut.param_scale_shift.value = pack_signed(group["shift"], SHIFT_W)
+        dut.param_beta.value = pack(group["beta"], BETA_W)
+        dut.param_scale.value = pack(group["scale"], SCALE_W)
+        dut.param_scale_shift.value = pack(group["shift"], SHIFT_W)
         dut.param_axis_label.value = axis_word
         dut.param_bit_map.value = map_word
         self.groups[ctx] = group
@@ -185,8 +148,8 @@ class Bench:
         }
         dut.in_valid.value = 1
         dut.in_tag.value = pack_tag(**tag)
-        dut.in_x_re.value = pack_signed(x_re, KB_Z_W)
-        dut.in_x_im.value = pack_signed(x_im, KB_Z_W)
+        dut.in_x_re.value = pack(x_re, KB_Z_W)
+        dut.in_x_im.value = pack(x_im, KB_Z_W)
         if not kbest:
             llr = expected_llr(group, x_re, x_im)
             self.expected.append((tag, llr, group["layers"], fixed.BITS[group["modulation"]]))
@@ -220,7 +183,7 @@ class Bench:
             assert missing == 0, f"missing flags {missing:#x}"
             for layer in range(layers):
                 for bit in range(bits):
-                    got = signed_field(word, layer * Q_MAX + bit, LI_W)
+                    got = field(word, layer * Q_MAX + bit, LI_W, signed=True)
                     if got != llr[layer][bit]:
                         self.errors += 1
                         if self.errors <= 10:
