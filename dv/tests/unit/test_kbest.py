@@ -317,6 +317,7 @@ class Bench:
             "llr": llr,
             "missing": missing,
             "slow": self.slow(ctx),
+            "links": set(),
             # The bench registers the RE once before the tree, as the MVE does
             "accept": self.cycle + 1,
         }
@@ -341,6 +342,7 @@ class Bench:
             self.error("level %d: survivors of unknown RE %d", link, seq)
             return
         group = entry["group"]
+        entry["links"].add(link)
         valid = [slot for slot in slots if slot[0]]
         if link >= 2 * group["layers"]:
             if len(valid) != 1 or valid[0][1] != 0:
@@ -373,6 +375,11 @@ class Bench:
             return
         if tag != entry["tag"]:
             self.error("tag %s, expected %s", tag, entry["tag"])
+
+        # Every level, the bypassed ones too, must have passed its list on before the LLRs
+        unseen = sorted(set(range(self.depth)) - entry["links"])
+        if unseen:
+            self.error("RE %d left with no survivor list seen at levels %s", tag["seq"], unseen)
         group = entry["group"]
         word = int(dut.out_llr.value)
         missing = int(dut.out_missing.value)
@@ -444,6 +451,7 @@ class Bench:
         for _ in range(8):
             await self.step()
         assert not self.expected, f"{len(self.expected)} REs never left: {sorted(self.expected)[:8]}"
+        assert not self.slots, f"survivor lists never closed at (level, lane) {sorted(self.slots)[:8]}"
         assert not int(self.dut.kbest_busy.value) and not int(self.dut.list_busy.value), "busy after draining"
 
     def finish(self, name):
