@@ -1,5 +1,7 @@
 """Job rules of the transaction model"""
 
+import re
+
 import numpy as np
 import pytest
 
@@ -225,7 +227,18 @@ def test_abort_drops_groups_never_given_a_context(model):
     assert model.stats["lmmse"] == before["lmmse"] - 3
 
 
-@pytest.mark.parametrize("case", ["too many", "whole differs", "flags", "data after the closed group", "out of order"])
+# Each case breaks one abort rule and must fail on that rule, not on another
+ABORT_RULES = {
+    "within the rules": None,
+    "too many": "3 frames, expected 1 to 2",
+    "whole differs": "group 0 left before the abort and differs",
+    "flags": "carries flags, exponent or counts",
+    "data after the closed group": "data beats after the closed group",
+    "out of order": "expected ABORTED for group 1",
+}
+
+
+@pytest.mark.parametrize("case", ABORT_RULES)
 def test_abort_outcomes_outside_the_rules(model, case):
     running = job(1, group_count=3)
     model.submit(running.words())
@@ -243,9 +256,13 @@ def test_abort_outcomes_outside_the_rules(model, case):
         seen[1] = [(aborted_beat(1, 1)[0] | 1 << 8, 1, 1)]
     elif case == "data after the closed group":
         seen[2] = [predicted[2][0], aborted_beat(1, 2)]
-    else:
+    elif case == "out of order":
         seen[1], seen[2] = seen[2], seen[1]
-    with pytest.raises(AssertionError):
+    rule = ABORT_RULES[case]
+    if rule is None:
+        assert model.settle_abort(1, seen, whole, most) == whole
+        return
+    with pytest.raises(AssertionError, match=re.escape(rule)):
         model.settle_abort(1, seen, whole, most)
 
 
