@@ -302,14 +302,22 @@ formal:
 	fi
 	echo "formal: PASS, $${#ordered[@]} tasks"
 
-# One task of a proof, as proof.task. The + hands the job server to sby.
+# One task of a proof, as proof.task, failing unless sby writes PASS. The +
+# hands the job server to sby.
 formal-task/%:
 	+@$(shell_helpers)
 	proof=$(basename $*)
 	task=$(patsubst .%,%,$(suffix $*))
 	folder=$(FORMAL_WORK)/$${proof}$${task:+_$$task}
+
+	# Remove the last run first, because sby stops before its own clean-up on a bad
+	# task or proof file, and its old status would then be read as this run's
+	rm -rf "$$folder"
 	cd dv/formal
 	run sby -f -d "$$folder" "$$proof.sby" $$task || true
+	result=$$(cut -d' ' -f1 "$$folder/status" 2>/dev/null || true)
+	echo "formal-task: $* $${result:-FAIL, no status written}"
+	[[ "$$result" == PASS ]]
 
 # MUTANTS_ARGS passes options to the runner, e.g. "--jobs 4" or "--only M01 M07"
 MUTANTS_ARGS ?=
