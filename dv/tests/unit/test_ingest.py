@@ -418,6 +418,7 @@ class StreamDriver:
         self.valid = False
         self.fire = False
         self.accepted = 0
+        self.inside = False
 
     def load(self, packets):
         for packet in packets:
@@ -427,6 +428,7 @@ class StreamDriver:
         self.beats.clear()
         self.valid = False
         self.fire = False
+        self.inside = False
         self.tvalid.value = 0
         self.tuser.value = 0
 
@@ -435,7 +437,7 @@ class StreamDriver:
 
     def drive(self, probability):
         if self.fire:
-            self.beats.popleft()
+            self.inside = not self.beats.popleft()[1]
             self.valid = False
             self.accepted += 1
         if not self.valid and self.beats and self.rng.random() < probability:
@@ -1190,8 +1192,10 @@ async def reset_mid_packet(dut):
     # Run until both streams are inside a payload
     for _ in range(100000):
         await bench.step()
-        if bench.channel.accepted > 3 and bench.res.accepted > 20 and not bench.res.beats[0][1]:
+        if bench.channel.inside and bench.res.inside and bench.res.accepted > 20:
             break
+    else:
+        raise AssertionError("the two streams were never inside a payload at once")
     dut._log.info("reset_mid_packet: reset at cycle %d after %d channel and %d RE beats", bench.cycle,
                   bench.channel.accepted, bench.res.accepted)
     await bench.reset(cycles=3)
