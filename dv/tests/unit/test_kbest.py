@@ -13,14 +13,13 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 import pmd_sim
 from pmd_reset import check_reset_held
 from pmd_tags import CTX, pack_tag, unpack_tag
+from pmd_words import Q_MAX, field, label_words, pack, random_labels
 from pmd_model import fixed
 
 KB_Z_W = 20
 KB_R_W = 16
 PED_W = 20
 LI_W = 24
-Q_MAX = 6
-PAM_MAX = 8
 LEVEL_W = 3
 ROB_W = 6
 SCALE_W = 17
@@ -33,43 +32,6 @@ PED_SHIFT_MAX = 16
 
 # Scale shifts the model's rsh handles for every PED difference
 SHIFT_RANGE = (-24, 62)
-
-
-
-
-def pack(values, width):
-    word = 0
-    for index, value in enumerate(values):
-        word |= (int(value) & ((1 << width) - 1)) << (index * width)
-    return word
-
-
-def field(word, index, width, signed=False):
-    value = (word >> (index * width)) & ((1 << width) - 1)
-    if signed and value >> (width - 1):
-        value -= 1 << width
-    return value
-
-
-def random_labels(rng, modulation, gray):
-    axis_label, bit_map = fixed.default_labels(modulation)
-    axis_bits = fixed.BITS[modulation] // 2
-    if not gray:
-        axis_label = np.array(rng.sample(range(1 << axis_bits), 1 << axis_bits))
-        pairs = [axis * 4 + bit for axis in (0, 1) for bit in range(axis_bits)]
-        bit_map = np.array(rng.sample(pairs, len(pairs)))
-    return axis_label, bit_map
-
-
-def label_words(rng, axis_label, bit_map):
-    """Table words with the unused nibbles and bit 3 of the map nibbles randomized."""
-    axis_word = rng.getrandbits(4 * PAM_MAX)
-    for level, label in enumerate(axis_label):
-        axis_word = (axis_word & ~(15 << (4 * level))) | (int(label) << (4 * level))
-    map_word = rng.getrandbits(4 * Q_MAX)
-    for bit, entry in enumerate(bit_map):
-        map_word = (map_word & ~(7 << (4 * bit))) | (int(entry) << (4 * bit))
-    return axis_word, map_word
 
 
 def synthetic_group(rng, nt_max, modulation, layers, k, kind="random", zero_layer=None):
@@ -355,6 +317,7 @@ class Bench:
             "llr": llr,
             "missing": missing,
             "slow": self.slow(ctx),
+            "links": set(),
             # The bench registers the RE once before the tree, as the MVE does
             "accept": self.cycle + 1,
         }
@@ -379,6 +342,7 @@ class Bench:
             self.error("level %d: survivors of unknown RE %d", link, seq)
             return
         group = entry["group"]
+        entry["links"].add(link)
         valid = [slot for slot in slots if slot[0]]
         if link >= 2 * group["layers"]:
             if len(valid) != 1 or valid[0][1] != 0:
@@ -411,6 +375,11 @@ class Bench:
             return
         if tag != entry["tag"]:
             self.error("tag %s, expected %s", tag, entry["tag"])
+
+        # Every level, the bypassed ones too, must have passed its list on before the LLRs
+        unseen = sorted(set(range(self.depth)) - entry["links"])
+        if unseen:
+            self.error("RE %d left with no survivor list seen at levels %s", tag["seq"], unseen)
         group = entry["group"]
         word = int(dut.out_llr.value)
         missing = int(dut.out_missing.value)
@@ -482,6 +451,7 @@ class Bench:
         for _ in range(8):
             await self.step()
         assert not self.expected, f"{len(self.expected)} REs never left: {sorted(self.expected)[:8]}"
+        assert not self.slots, f"survivor lists never closed at (level, lane) {sorted(self.slots)[:8]}"
         assert not int(self.dut.kbest_busy.value) and not int(self.dut.list_busy.value), "busy after draining"
 
     def finish(self, name):
