@@ -514,7 +514,10 @@ except the QRD row store, which has the CPE's size. The wrapper itself comes las
      - ``rtl/pmd_qrd_out_if.sv rtl/pmd_table_if.sv rtl/pmd_select.sv``
    * - ``syn/pmd_qrd_select_syn.sv``
      - QRD output path at the CPE's size: the row stores of the column steps read through
-       the QRD's output slot and pivot-order select into the selector's first stage
+       the QRD's output slot and pivot-order select into the selector's first stage. For
+       layout, ``SYNTH_PARAMS="REDUCED 1" SYNTH_OPT_HIER=1`` folds only the diagonal of R,
+       the permutation and the decision, which leaves 24,372 cells and 56 macros in
+       ``make synth``, with the worst setup slack (+566.2 ps) on the same path class
      - ``rtl/pmd_qrd_in_if.sv rtl/pmd_qrd_out_if.sv rtl/pmd_fault_if.sv
        rtl/pmd_table_if.sv rtl/pmd_ram_1r1w_tile.sv rtl/pmd_ram_1r1w.sv rtl/pmd_qrd.sv
        rtl/pmd_select.sv syn/pmd_load_chain_syn.sv syn/pmd_observe_syn.sv
@@ -526,6 +529,13 @@ except the QRD row store, which has the CPE's size. The wrapper itself comes las
        rtl/pmd_recip.sv rtl/pmd_rinv.sv syn/pmd_load_chain_syn.sv syn/pmd_observe_syn.sv
        syn/pmd_rinv_backsub_shell_syn.sv syn/pmd_rinv_filter_shell_syn.sv
        syn/pmd_rinv_scale_shell_syn.sv``
+   * - ``syn/pmd_rinv_prep_syn.sv``
+     - The R inversion of ``syn/pmd_rinv_syn.sv`` reduced for layout, with Q1H, the
+       imaginary half of R and the off-diagonal tree entries tied low or left unfolded. In
+       ``make synth`` with ``SYNTH_HIERARCHICAL=0`` it has 21,627 cells, and its worst setup
+       slack (+932.3 ps) is in the sigma square, because the capture enable drives far fewer
+       registers
+     - The files of the ``syn/pmd_rinv_syn.sv`` row
    * - ``syn/pmd_normalize_syn.sv``
      - Ingest's normalizer at the CPE's size
      - ``rtl/pmd_qrd_in_if.sv rtl/pmd_grp_info_if.sv rtl/pmd_normalize.sv

@@ -6,6 +6,13 @@
 // and the column steps, so that the QRD keeps its own logic and its row stores. The group
 // information is shifted in from a narrow chain, and the selector's outputs are folded onto a
 // few pins. The chain, the threshold table and the fold are not part of the design.
+//
+// REDUCED folds only the diagonal of R, the permutation and the selector's decision, so that
+// synthesis removes Q1H, the rest of R, the group fields and the fault event behind the fold,
+// with the row-store macros that hold only Q1H and the imaginary half of R. The path from the
+// row stores through the diagonal's pivot order select into the metric stage stays whole.
+// Hierarchical synthesis removes this logic only when it optimizes across module boundaries.
+// Flat synthesis merges the identical input latches of the eight row stores into one set.
 
 module pmd_qrd_select_syn
   import pmd_pkg::*;
@@ -14,6 +21,7 @@ module pmd_qrd_select_syn
     parameter int unsigned NT_MAX = NT_MAX_CPE,
     parameter int unsigned LOAD_W = 8,
     parameter int unsigned OBSERVE_W = 8,
+    parameter bit REDUCED = 1'b0,
     localparam int unsigned LAYER_W = $clog2(NT_MAX)
 ) (
     input logic clk,
@@ -194,31 +202,38 @@ module pmd_qrd_select_syn
   // Fold the selected group onto the pins. It leaves the selector's output register and the
   // fault event leaves flops of the QRD, so no flop is added in front of the fold.
   always_comb begin
-    observed.ctx               = selected.ctx;
-    observed.job_id            = selected.job_id;
-    observed.group_index       = selected.group_index;
-    observed.layers            = selected.layers;
-    observed.modulation        = selected.modulation;
-    observed.det_mode          = selected.det_mode;
-    observed.bank              = selected.bank;
-    observed.sigma_zero        = selected.sigma_zero;
-    observed.sigma_e           = selected.sigma_e;
-    observed.rank_deficient    = selected.rank_deficient;
-    observed.kbest             = selected.kbest;
-    observed.fault_valid       = fault.valid;
-    observed.fault_code        = fault.code;
-    observed.fault_job_id      = fault.job_id;
-    observed.fault_group_index = fault.group_index;
+    observed       = '0;
+    observed.kbest = selected.kbest;
     for (int row = 0; row < NT_MAX; row++) begin
-      for (int column = 0; column < NT_MAX; column++) begin
-        observed.r_re[row][column] = selected.r_re[row][column];
-        observed.r_im[row][column] = selected.r_im[row][column];
+      observed.r_re[row][row] = selected.r_re[row][row];
+      observed.perm[row]      = selected.perm[row];
+    end
+
+    if (!REDUCED) begin
+      observed.ctx               = selected.ctx;
+      observed.job_id            = selected.job_id;
+      observed.group_index       = selected.group_index;
+      observed.layers            = selected.layers;
+      observed.modulation        = selected.modulation;
+      observed.det_mode          = selected.det_mode;
+      observed.bank              = selected.bank;
+      observed.sigma_zero        = selected.sigma_zero;
+      observed.sigma_e           = selected.sigma_e;
+      observed.rank_deficient    = selected.rank_deficient;
+      observed.fault_valid       = fault.valid;
+      observed.fault_code        = fault.code;
+      observed.fault_job_id      = fault.job_id;
+      observed.fault_group_index = fault.group_index;
+      for (int row = 0; row < NT_MAX; row++) begin
+        for (int column = 0; column < NT_MAX; column++) begin
+          observed.r_re[row][column] = selected.r_re[row][column];
+          observed.r_im[row][column] = selected.r_im[row][column];
+        end
+        for (int antenna = 0; antenna < NR; antenna++) begin
+          observed.q_re[row][antenna] = selected.q_re[row][antenna];
+          observed.q_im[row][antenna] = selected.q_im[row][antenna];
+        end
       end
-      for (int antenna = 0; antenna < NR; antenna++) begin
-        observed.q_re[row][antenna] = selected.q_re[row][antenna];
-        observed.q_im[row][antenna] = selected.q_im[row][antenna];
-      end
-      observed.perm[row] = selected.perm[row];
     end
   end
 
