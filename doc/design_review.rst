@@ -207,9 +207,11 @@ CPE DMA review
        no response to a request from before the reset to arrive after it.
      - ``test_top_cpe[reset_mid_traffic]``. Its memory is not reset in full: it drops the
        write bursts it holds at the reset but still returns the responses already due, which
-       the block takes after the reset. The case starts its next job only once the last of
-       them is in, so it never has a late response meet a new request, the case that the
-       specification rules out.
+       the block takes after the reset. The case fails unless at least one of them arrives
+       after the reset (2 at its seed, with 1 read and 1 write burst outstanding at the reset),
+       and it checks that ``rready`` and ``bready`` are low in reset. It starts its next job
+       only once the last of them is in, so it never has a late response meet a new request,
+       the case that the specification rules out.
    * - CR4
      - Firmware moves the ring with a descriptor read in flight. The read enters after
        RING_TAIL was set equal to RING_HEAD, and the ring then counts 15 unwritten entries.
@@ -231,8 +233,10 @@ CPE DMA review
      - medium
      - A group closes when its status beat is offered (Microarchitecture, CPE DMA write
        engine).
-     - ``test_dma_write`` held_responses and llr_layout; ``test_top_cpe[random_*]`` (last groups whose word
-       count is not a multiple of 16)
+     - ``test_dma_write`` held_responses and llr_layout; ``test_top_cpe[random_*]``, each of
+       which fails unless one of its jobs ends in a group whose count of 128-bit LLR words is
+       not a multiple of 16 (3, 2 and 3 of the 3 jobs of the QPSK, 16-QAM and 64-QAM cases
+       at their seeds)
    * - CR7
      - Back-to-back one-group jobs of 8 layers, 64-QAM and 2 RBs run below one RE every 8
        cycles, because the DMA does not read ahead across jobs and holds the last status

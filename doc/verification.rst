@@ -316,7 +316,9 @@ Test                    Stimulus and checks
 ======================= ====================================================================
 ``test_regs``           Register map and reset values, strobes, PSLVERR, commands, faults and
                         interrupts with set and clear in one cycle, counters, statistics,
-                        ring registers, an access in the first cycle after reset
+                        ring registers, an access in the first cycle after reset. Every
+                        define of the register header is compared with the model's offsets,
+                        fields and codes, and a define that the model does not know fails
 ``test_job_queue``      Random submit, status and pop against the queue model, full queue,
                         placeholders, abort before, at and after the last status beat, reset
 ``test_ingest``         Random jobs with resync cases (stray, surplus, missing, short and
@@ -543,7 +545,9 @@ Case                                       Purpose
 ``random_qpsk``, ``random_16qam``,         Random jobs of 1 to 8 layers, K of 1, 8, 9 and 16, both
 ``random_64qam``                           detectors, 2 to 4 RBs, labels, thresholds, gain and clip on
                                            Kronecker channels, over APB (QPSK) or the ring, with read
-                                           latency 4, 24 or 64 and 30 % throttling on every channel
+                                           latency 4, 24 or 64 and 30 % throttling on every channel.
+                                           Each case fails unless one of its jobs ends in a group whose
+                                           count of 128-bit LLR words is not a multiple of 16 (CR6)
 ``singular_channel``,                      Corner cases of the fault table at 8x8, each followed by a
 ``sigma_zero``,                            clean 8-layer job
 ``zero_energy_layer``,
@@ -645,8 +649,10 @@ Case                                       Purpose
                                            clean job (CR8)
 ``halted_clear_meets_fetch_error``         HALTED cleared at 15 cycles around a failing descriptor read,
                                            the outcome must change once, from halted to read again
-``reset_mid_traffic``                      Reset with read and write bursts outstanding, an APB access in
-                                           the first cycle after it, late responses ignored (DR8)
+``reset_mid_traffic``                      Reset with read and write bursts outstanding, ``rready`` and
+                                           ``bready`` low in reset, an APB access in the first cycle after
+                                           it, late responses ignored, and at least one of them taken after
+                                           the reset (DR8, CR3)
 ``throughput_lmmse``,                      Cycles per RE between the first and last status block
 ``throughput_kbest8``,                     responses of a 16-group job of 2-RB groups at 8 layers and
 ``throughput_kbest16``                     64-QAM with read latency 64, against 8 (16 for K=16)

@@ -54,11 +54,27 @@ DESCRIPTOR_WORDS = 16
 FAULT_CODES = 16
 
 # Register bits
+CTRL_KBEST_CLK_FORCE = 1 << 0
 STATUS_SUBMIT_OVERFLOW = 1 << 0
+STATUS_INGEST_BUSY = 1 << 12
+COMMAND_GO = 1 << 0
 IRQ_COMPLETION = 1 << 0
 IRQ_FAULT = 1 << 1
 IRQ_RING_HALT = 1 << 2
 IRQ_SUBMIT_OVERFLOW = 1 << 3
+
+# Register fields, as (low bit, width)
+BUILD_NR = (0, 4)
+BUILD_LAYERS = (4, 4)
+BUILD_SLOTS = (8, 3)
+BUILD_LOG2_CONTEXTS = (12, 4)
+BUILD_CPE = (16, 1)
+VERSION_MINOR = (0, 8)
+VERSION_MAJOR = (8, 8)
+STATUS_SLOTS = (4, 3)
+ABORT_JOB_ID = (0, 8)
+COMPLETION_LEVEL_RECORDS = (0, 3)
+FAULT_COUNT_VALUE = (0, 16)
 
 # Packet types
 TYPE_CHANNEL = 0
@@ -352,6 +368,11 @@ def parse_status(word):
 
 
 # Registers
+
+
+def build_word(nr, layers, cpe):
+    fields = place(nr, *BUILD_NR) | place(layers, *BUILD_LAYERS) | place(SLOTS, *BUILD_SLOTS)
+    return fields | place(CONTEXTS.bit_length() - 1, *BUILD_LOG2_CONTEXTS) | place(cpe, *BUILD_CPE)
 
 
 @dataclasses.dataclass

@@ -12,6 +12,7 @@ import pmd_sim
 from pmd_cpe_env import (
     BEAT_BYTES,
     BUFFER_BASE,
+    BURST_BEATS_MAX,
     DESCRIPTOR_BEATS,
     READ_ID_RING,
     WRITE_BURSTS_MAX,
@@ -200,6 +201,7 @@ async def random_jobs(dut, modulation, via):
         await env.ring_setup(8)
 
     async def body():
+        short_last_groups = 0
         for number in range(RANDOM_JOBS):
             if via == "apb":
                 await env.free_slot()
@@ -226,8 +228,14 @@ async def random_jobs(dut, modulation, via):
                 number, via, job.job_id, job.layers, modulation, job.group_count, job.res, correlation, snr,
                 job.det_mode, job.k, job.bank, job.gain, job.clip, kinds,
             )  # fmt: skip
+            short_last_groups += cpe.llr_lines(job) % BURST_BEATS_MAX != 0
         await env.drain()
         await env.check_registers()
+
+        # A last group that ends in a short burst has that burst formed only when the group closes
+        dut._log.info("%d of %d jobs end in a group whose LLR words are not a multiple of %d",
+                      short_last_groups, RANDOM_JOBS, BURST_BEATS_MAX)  # fmt: skip
+        assert short_last_groups, f"no job ends in a group whose LLR words are not a multiple of {BURST_BEATS_MAX}"
 
     await env.run(body(), 30000 + 20000 * RANDOM_JOBS)
     dut._log.info(
@@ -2420,7 +2428,7 @@ async def reset_mid_traffic(dut):
             await RisingEdge(dut.clk)
             await ReadOnly()
             seen = {name: int(getattr(dut, name).value) for name in ("pready", "irq")}
-            seen.update({name: monitor.value(name) for name in ("arvalid", "awvalid", "wvalid")})
+            seen.update({name: monitor.value(name) for name in ("arvalid", "awvalid", "wvalid", "rready", "bready")})
             assert not any(seen.values()), f"reset cycle {cycle}: {seen}"
             await FallingEdge(dut.clk)
         env.slave.reset()
@@ -2458,7 +2466,11 @@ async def reset_mid_traffic(dut):
                 break
             await env.cycles(8)
         assert env.slave.idle(), "responses from before the reset still queued"
-        dut._log.info("%d responses from before the reset taken and ignored", monitor.stale_responses - stale_before)
+        late = monitor.stale_responses - stale_before
+        dut._log.info("%d responses from before the reset taken and ignored", late)
+
+        # Check that responses due at the reset were taken after it, as rready is low in reset
+        assert late >= 1, f"no response from before the reset arrived after it, with {reads} reads in flight"
         await env.load_tables()
         job = descriptor(env, layers=5, modulation=1, group_count=2)
         await env.start_job(job)

@@ -1,5 +1,6 @@
 """Register file tests."""
 
+import dataclasses
 import os
 import random
 import re
@@ -54,6 +55,9 @@ from ctrl_bench import (
     start_clock,
     table_words,
 )
+from pmd_model import cpe as cpe_model
+from pmd_model import fixed
+from pmd_model import packets as pk
 from pmd_reset import check_reset_held
 
 SOURCES = 4
@@ -73,7 +77,7 @@ def _live_sources():
 
 def _build_value(cpe):
     nr, layers = (8, 8) if cpe else (4, 4)
-    return nr | layers << 4 | 4 << 8 | 5 << 12 | int(cpe) << 16
+    return pk.build_word(nr, layers, int(cpe))
 
 
 def _quiet_inputs(dut):
@@ -994,50 +998,206 @@ def test_regs(build):
     )
 
 
-def test_register_header():
-    """sw/pmd_regs.h gives the offsets and codes of the register table."""
-    header = Path(pmd_sim.REPO_ROOT, "sw", "pmd_regs.h").read_text()
-    defines = {}
-    for name, value in re.findall(r"^#define\s+PMD_(\w+)\s+(0x[0-9A-Fa-f]+|\d+)u", header, re.MULTILINE):
-        defines[name] = int(value, 0)
-    offsets = [name for name in dir(ctrl_bench) if name.isupper() and isinstance(getattr(ctrl_bench, name), int)]
-    causes = ["COMPLETION", "FAULT", "RING_HALT", "SUBMIT_OVERFLOW"]
-    others = {"PERIOD_NS", "BANKS", "MODS", "ID_VALUE", "JOB_WORD", "FAULT_COUNT", "THRESHOLD", "LABEL"}
-    offsets = [name for name in offsets if name not in others and name not in {f"IRQ_{cause}" for cause in causes}]
-    checked = 0
-    for name in offsets:
-        assert defines.get(name) == getattr(ctrl_bench, name), f"PMD_{name}"
-        checked += 1
-    assert defines["ID_VALUE"] == ctrl_bench.ID_VALUE
-    for cause in causes:
-        assert defines[f"IRQ_{cause}"] == getattr(ctrl_bench, f"IRQ_{cause}"), cause
-        checked += 1
+REGISTERS = (
+    "ID", "BUILD", "CTRL", "STATUS", "IRQ_ENABLE", "IRQ_STATUS", "IRQ_CLEAR", "VERSION", "JOB_SUBMIT", "ABORT",
+    "ABORT_STATUS", "COMPLETION", "COMPLETION_LEVEL", "FAULT_CAPTURE", "STAT_GROUPS_LMMSE", "STAT_GROUPS_KBEST",
+    "STAT_RES", "STAT_JOBS", "STAT_CLEAR", "RING_BASE_LO", "RING_BASE_HI", "RING_SIZE", "RING_HEAD", "RING_TAIL",
+    "RING_CTRL",
+)  # fmt: skip
+MODULATION_NAMES = {"qpsk": "MOD_QPSK", "16qam": "MOD_QAM16", "64qam": "MOD_QAM64"}
+DESCRIPTOR_FIELDS = {
+    "job_id": "DESC_JOB_ID", "layers": "DESC_LAYERS", "modulation": "DESC_MOD", "k": "DESC_K",
+    "det_mode": "DESC_DET_MODE", "bank": "DESC_BANK", "sigma": "DESC_SIGMA", "gain": "DESC_GAIN",
+    "clip": "DESC_CLIP", "group_rbs": "DESC_RBS", "group_count": "DESC_GROUPS",
+}  # fmt: skip
+DESCRIPTOR_ADDRESSES = {"channel_addr": "DESC_CHANNEL_ADDR", "re_addr": "DESC_RE_ADDR", "llr_addr": "DESC_LLR_ADDR"}
+STATUS_WORD_FIELDS = {
+    "code": "GROUP_CODE", "flags": "GROUP_FLAGS", "job_id": "GROUP_ID", "group_index": "GROUP_INDEX",
+    "exponent": "GROUP_EXP", "input_sat_count": "GROUP_IN_SAT", "llr_sat_count": "GROUP_LLR_SAT",
+}  # fmt: skip
+COMPLETION_FIELDS = {"valid": "COMPLETION_VALID", "code": "COMPLETION_CODE", "job_id": "COMPLETION_ID",
+                     "bad_groups": "COMPLETION_BAD"}  # fmt: skip
+CAPTURE_FIELDS = {"valid": "FAULT_VALID", "code": "FAULT_CODE", "job_id": "FAULT_ID", "group_index": "FAULT_GROUP"}
+ABORT_STATUS_FIELDS = {"done": "ABORT_STATUS_DONE", "found": "ABORT_STATUS_FOUND", "job_id": "ABORT_STATUS_ID"}
 
-    # Parameterised offsets, evaluated as C would
-    macros = {
-        "JOB_WORD": (lambda n: ctrl_bench.JOB_WORD + 4 * n, [(n,) for n in range(16)]),
-        "FAULT_COUNT": (lambda n: ctrl_bench.FAULT_COUNT + 4 * n, [(n,) for n in range(16)]),
-        "THRESHOLD": (lambda b, m: ctrl_bench.THRESHOLD + 0x20 * b + 8 * m, [(b, m) for b in range(2) for m in range(3)]),
-        "LABEL_AXIS": (lambda b, m: ctrl_bench.LABEL + 0x20 * b + 8 * m, [(b, m) for b in range(2) for m in range(3)]),
-        "LABEL_MAP": (lambda b, m: ctrl_bench.LABEL + 4 + 0x20 * b + 8 * m, [(b, m) for b in range(2) for m in range(3)]),
+
+class HeaderExpectation:
+    """Values of the register header's defines, taken from the model."""
+
+    def __init__(self):
+        self.values = {}
+        self.required = []
+
+    def constant(self, name, value):
+        assert self.values.setdefault(name, value) == value, f"PMD_{name} given two values"
+        self.required.append((name,))
+
+    def field(self, prefix, mask):
+        """A field is found in the header by its mask, or a one-bit field by its bare name."""
+        assert mask and (mask >> _lowest(mask)) & ((mask >> _lowest(mask)) + 1) == 0, f"{prefix} not contiguous"
+        names = {f"{prefix}_SHIFT": _lowest(mask), f"{prefix}_MASK": mask}
+        if mask & (mask - 1) == 0:
+            names[prefix] = mask
+        for name, value in names.items():
+            assert self.values.setdefault(name, value) == value, f"PMD_{name} given two values"
+        self.required.append(tuple(name for name in names if not name.endswith("_SHIFT")))
+
+    def span(self, prefix, low, width):
+        self.field(prefix, ((1 << width) - 1) << low)
+
+
+def _lowest(mask):
+    return (mask & -mask).bit_length() - 1
+
+
+def _probed_masks(parse, bits, names):
+    """Bits of a word that each field of a model parser reads, one set bit at a time."""
+    masks = {name: 0 for name in names}
+    for bit in range(bits):
+        fields = parse(1 << bit)
+        fields = fields if isinstance(fields, dict) else dataclasses.asdict(fields)
+        for name in names:
+            if fields[name]:
+                masks[name] |= 1 << bit
+    return masks
+
+
+def _header_expectation():
+    expected = HeaderExpectation()
+
+    # Offsets and build constants
+    for name in REGISTERS:
+        expected.constant(name, getattr(pk, name))
+        assert getattr(ctrl_bench, name) == getattr(pk, name), f"{name} differs between the unit benches and the model"
+    expected.constant("ID_VALUE", pk.ID_VALUE)
+    for name in ("NR", "LAYERS", "SLOTS", "LOG2_CONTEXTS", "CPE"):
+        expected.span(f"BUILD_{name}", *getattr(pk, f"BUILD_{name}"))
+    expected.span("VERSION_MINOR", *pk.VERSION_MINOR)
+    expected.span("VERSION_MAJOR", *pk.VERSION_MAJOR)
+
+    # Control, status and command bits
+    expected.field("CTRL_KBEST_CLK_FORCE", pk.CTRL_KBEST_CLK_FORCE)
+    expected.field("CTRL_RING_ENABLE", cpe_model.CTRL_RING_ENABLE)
+    expected.field("STATUS_SUBMIT_OVERFLOW", pk.STATUS_SUBMIT_OVERFLOW)
+    expected.span("STATUS_SLOTS", *pk.STATUS_SLOTS)
+    expected.field("STATUS_INGEST_BUSY", pk.STATUS_INGEST_BUSY)
+    for cause in ("COMPLETION", "FAULT", "RING_HALT", "SUBMIT_OVERFLOW"):
+        expected.field(f"IRQ_{cause}", getattr(pk, f"IRQ_{cause}"))
+    expected.field("JOB_SUBMIT_GO", pk.COMMAND_GO)
+    expected.field("STAT_CLEAR_GO", pk.COMMAND_GO)
+    expected.span("ABORT_JOB_ID", *pk.ABORT_JOB_ID)
+    expected.span("COMPLETION_LEVEL", *pk.COMPLETION_LEVEL_RECORDS)
+    expected.span("FAULT_COUNT", *pk.FAULT_COUNT_VALUE)
+
+    # Fields of the words that the model parses
+    parsed = (
+        (pk.parse_abort_status, 32, ABORT_STATUS_FIELDS),
+        (pk.parse_completion, 32, COMPLETION_FIELDS),
+        (pk.parse_fault_capture, 32, CAPTURE_FIELDS),
+        (pk.parse_status, 64, STATUS_WORD_FIELDS),
+    )
+    for parse, bits, names in parsed:
+        for field, mask in _probed_masks(parse, bits, names).items():
+            expected.field(names[field], mask)
+
+    # Ring registers
+    expected.field("RING_BASE_LO", cpe_model.RING_BASE_MASK)
+    expected.field("RING_INDEX", cpe_model.RING_INDEX_MASK)
+    expected.field("RING_CTRL_HALTED", cpe_model.RING_CTRL_HALTED)
+    expected.field("RING_CTRL_BUSY", cpe_model.RING_CTRL_BUSY)
+
+    # Descriptor fields and address words, probed through the model's image decode
+    for word in range(pk.DESCRIPTOR_WORDS):
+
+        def decode(value, word=word):
+            return pk.Descriptor.from_words([0] * word + [value])
+
+        for field, mask in _probed_masks(decode, 32, DESCRIPTOR_FIELDS).items():
+            if mask:
+                expected.field(DESCRIPTOR_FIELDS[field], mask)
+        for field, prefix in DESCRIPTOR_ADDRESSES.items():
+            half = getattr(decode(0xFFFFFFFF), field)
+            if half:
+                expected.constant(prefix + ("_LO" if half == 0xFFFFFFFF else "_HI"), word)
+    expected.constant("DESC_WORDS", pk.DESCRIPTOR_WORDS)
+    assert len(pk.Descriptor().words()) == pk.DESCRIPTOR_WORDS
+
+    # Codes and flags
+    for index, name in enumerate(fixed.MODULATION_NAMES):
+        expected.constant(MODULATION_NAMES[name], index)
+    for mode in ("AUTO", "LMMSE", "KBEST"):
+        expected.constant(f"DET_{mode}", getattr(fixed, f"DET_{mode}"))
+    for code in ("OK", "DESC_ERROR", "GROUP_ERROR", "ABORTED", "BUS_ERROR"):
+        expected.constant(f"JOB_{code}", getattr(pk, f"JOB_{code}"))
+    for code, name in pk.FAULT_NAMES.items():
+        expected.constant(f"FAULT_{name}", code)
+    for code in ("OK", "MALFORMED", "ABORTED", "BUS_ERROR"):
+        expected.constant(f"GROUP_{code}", getattr(pk, f"GROUP_{code}"))
+    for bit, name in enumerate(pk.FLAG_NAMES):
+        expected.constant(f"FLAG_{name}", 1 << bit)
+    return expected
+
+
+def test_register_header():
+    """Every define of sw/pmd_regs.h against the model's registers, fields and codes."""
+    header = Path(pmd_sim.REPO_ROOT, "sw", "pmd_regs.h").read_text()
+    expected = _header_expectation()
+
+    # Read every define, as C would evaluate it
+    defines, macros, unparsed = {}, {}, []
+    for line in re.findall(r"^\s*#\s*define\s+(.*)$", header, re.MULTILINE):
+        constant = re.fullmatch(r"PMD_(\w+)\s+(0x[0-9A-Fa-f]+|\d+)(?:u|ull)\s*(/\*.*\*/)?\s*", line)
+        macro = re.fullmatch(r"PMD_(\w+)\(([^)]*)\)\s+(.+?)\s*", line)
+        if constant:
+            defines[constant.group(1)] = int(constant.group(2), 0)
+        elif macro:
+            parameters = [parameter.strip() for parameter in macro.group(2).split(",")]
+            macros[macro.group(1)] = (parameters, re.sub(r"(0x[0-9A-Fa-f]+|\d+)u", r"\1", macro.group(3)))
+        elif line.strip() != "PMD_REGS_H":
+            unparsed.append(line)
+    assert not unparsed, f"defines not understood: {unparsed}"
+    print(f"register header: {len(defines)} constants and {len(macros)} macros read")
+
+    # Compare each constant with the model, which must know it
+    unknown = sorted(name for name in defines if name not in expected.values)
+    assert not unknown, f"defines with no counterpart in the model: {['PMD_' + name for name in unknown]}"
+    wrong = {
+        f"PMD_{name}": f"{value:#x}, model {expected.values[name]:#x}"
+        for name, value in defines.items()
+        if value != expected.values[name]
     }
-    for name, (expected, arguments) in macros.items():
-        match = re.search(rf"^#define\s+PMD_{name}\(([^)]*)\)\s+(.+)$", header, re.MULTILINE)
-        assert match, f"PMD_{name} missing"
-        parameters = [parameter.strip() for parameter in match.group(1).split(",")]
-        body = re.sub(r"(0x[0-9A-Fa-f]+|\d+)u", r"\1", match.group(2))
+    assert not wrong, f"defines that differ from the model: {wrong}"
+
+    # Check that every register, field and code of the model is in the header
+    missing = [" or ".join("PMD_" + name for name in names) for names in expected.required
+               if not any(name in defines for name in names)]  # fmt: skip
+    assert not missing, f"missing from the header: {missing}"
+
+    # Evaluate the parameterised offsets at every argument
+    banks_mods = [(bank, mod) for bank in range(ctrl_bench.BANKS) for mod in range(ctrl_bench.MODS)]
+    offsets = {
+        "JOB_WORD": (lambda n: pk.JOB_WORD + 4 * n, [(n,) for n in range(pk.DESCRIPTOR_WORDS)]),
+        "FAULT_COUNT": (pk.fault_count_address, [(code,) for code in range(pk.FAULT_CODES)]),
+        "THRESHOLD": (pk.threshold_address, banks_mods),
+        "LABEL_AXIS": (pk.label_address, banks_mods),
+        "LABEL_MAP": (lambda bank, mod: pk.label_address(bank, mod) + 4, banks_mods),
+    }
+    assert sorted(macros) == sorted(offsets), f"macros {sorted(macros)}, model {sorted(offsets)}"
+    evaluated = 0
+    for name, (address, arguments) in offsets.items():
+        parameters, body = macros[name]
         for values in arguments:
             actual = eval(body, {}, dict(zip(parameters, values)))
-            assert actual == expected(*values), f"PMD_{name}{values}"
-            checked += 1
+            assert actual == address(*values), f"PMD_{name}{values} is {actual:#x}, model {address(*values):#x}"
+            evaluated += 1
 
-    # Codes
-    codes = {"JOB_OK": 0, "JOB_DESC_ERROR": 1, "JOB_GROUP_ERROR": 2, "JOB_ABORTED": 3, "JOB_BUS_ERROR": 4}
-    codes.update({"FAULT_DESC_FIELD": 1, "FAULT_DESC_DUP_ID": 2, "FAULT_ABORTED": 10, "FAULT_RING_FETCH": 12})
-    codes.update({"RING_CTRL_HALTED": 1 << 0, "RING_CTRL_BUSY": 1 << 1})
-    codes.update({"VERSION_MINOR_SHIFT": 0, "VERSION_MINOR_MASK": 0xFF, "VERSION_MAJOR_SHIFT": 8})
-    codes.update({"VERSION_MAJOR_MASK": 0xFF00})
-    for name, value in codes.items():
-        assert defines[name] == value, f"PMD_{name}"
-        checked += 1
-    print(f"register header: {checked} definitions checked")
+    # Decode the build and release words with the header's fields
+    for cpe, (nr, layers) in ((0, (4, 4)), (1, (8, 8))):
+        word = pk.build_word(nr, layers, cpe)
+        decoded = [(word & defines[f"BUILD_{name}_MASK"]) >> defines[f"BUILD_{name}_SHIFT"]
+                   for name in ("NR", "LAYERS", "SLOTS", "LOG2_CONTEXTS")]  # fmt: skip
+        assert decoded == [nr, layers, pk.SLOTS, 5] and bool(word & defines["BUILD_CPE"]) == bool(cpe), f"{decoded}"
+    release = [(pk.VERSION_VALUE & defines[f"VERSION_{name}_MASK"]) >> defines[f"VERSION_{name}_SHIFT"]
+               for name in ("MAJOR", "MINOR")]  # fmt: skip
+    assert release == [pk.RELEASE_MAJOR, pk.RELEASE_MINOR], f"VERSION decodes as {release}"
+    print(f"register header: {len(defines)} constants equal to the model, {evaluated} macro offsets evaluated")
