@@ -126,13 +126,27 @@ def shuffled(lines, seed):
     return [line for line in result.stdout.splitlines() if line]
 
 
+class TableError(Exception):
+    pass
+
+
 def read_table(path):
-    """Rows of a mutant table as dictionaries"""
+    """Rows of a tab-separated table as dictionaries; a missing or malformed table raises"""
     if not path.exists():
-        return []
+        raise TableError(f"{path.name} is missing")
     lines = path.read_text().splitlines()
+    if not lines or not lines[0].strip():
+        raise TableError(f"{path.name} has no header line")
     header = lines[0].split("\t")
-    return [dict(zip(header, line.split("\t"))) for line in lines[1:] if line.strip()]
+    rows = []
+    for number, line in enumerate(lines[1:], start=2):
+        if not line.strip():
+            continue
+        fields = line.split("\t")
+        if len(fields) != len(header):
+            raise TableError(f"{path.name}:{number} has {len(fields)} fields, the header {len(header)}")
+        rows.append(dict(zip(header, fields)))
+    return rows
 
 
 def locate(lines, row):
@@ -175,10 +189,19 @@ def main():
     parser.add_argument("--test", help="test file for the new rows of files not in UNIT_TESTS")
     args = parser.parse_args()
 
-    existing = read_table(TABLE)
-    removed = read_table(REMOVED)
-    if existing:
-        print(f"draw: {len(existing)} rows in {TABLE.relative_to(ROOT)} are kept as they are")
+    # Start both tables on a first draw only, because a draw without removed.tsv
+    # would take the lines of removed rows again
+    if not TABLE.exists() and not REMOVED.exists():
+        print(f"draw: no {TABLE.name} and no {REMOVED.name}, so this is the first draw and both are started")
+        existing, removed = [], []
+    else:
+        try:
+            existing, removed = read_table(TABLE), read_table(REMOVED)
+        except TableError as error:
+            print(f"draw: FAIL, {error}")
+            return 1
+    print(f"draw: {len(existing)} rows in {TABLE.relative_to(ROOT)} are kept as they are, "
+          f"{len(removed)} removed rows are not drawn again")
 
     # Leave out every line that a kept or removed row sits on
     taken = {(row["file"], int(row["line"])) for row in existing + removed}
@@ -222,6 +245,9 @@ def main():
             next_id += 1
 
     TABLE.write_text("\n".join("\t".join(row) for row in [COLUMNS] + rows) + "\n")
+    if not REMOVED.exists():
+        REMOVED.write_text("\t".join(COLUMNS + ["reason"]) + "\n")
+        print(f"draw: {REMOVED.relative_to(ROOT)} started with its header line")
     print(f"draw: {len(rows)} rows in {TABLE.relative_to(ROOT)}")
     return 0
 

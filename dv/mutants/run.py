@@ -13,7 +13,7 @@ import sys
 import threading
 import time
 
-from draw import locate, read_table
+from draw import TableError, locate, read_table
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
@@ -234,8 +234,6 @@ def judge_row(row, plans, controls, waived):
 
 
 def read_waivers():
-    if not WAIVERS.exists():
-        return {}
     return {row["id"]: row["reason"] for row in read_table(WAIVERS)}
 
 
@@ -267,11 +265,11 @@ def main():
                         "and run nothing")
     args = parser.parse_args()
 
-    if not TABLE.exists():
-        print("mutants: FAIL, no mutant table")
+    try:
+        rows, waivers, controls = read_table(TABLE), read_waivers(), read_controls()
+    except TableError as error:
+        print(f"mutants: FAIL, {error}")
         return 1
-    rows = read_table(TABLE)
-    waivers = read_waivers()
     failed = []
     if len(waivers) > MAX_WAIVERS:
         failed.append(f"{len(waivers)} waivers, at most {MAX_WAIVERS} allowed")
@@ -283,7 +281,6 @@ def main():
             print(f"mutants: FAIL, not in the table: {' '.join(unknown)}")
             return 1
         rows = [row for row in rows if row["id"] in args.only]
-    controls = read_controls()
 
     # Check the stated lines only
     if args.check:
