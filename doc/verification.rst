@@ -1272,9 +1272,19 @@ runs the row's test file on that copy. The handset tests run first and stop at t
 failure. A survivor that has neither a proof nor a waiver then runs the CPE tests and the
 checker probes of the file. One of these kills the mutant:
 
-- a failing cocotb test, including its cycle watchdog;
-- a bound assertion;
-- a checker probe that no longer fires.
+- a cocotb test that fails its own check, including its cycle watchdog;
+- a bound assertion or checker ``$error`` that the simulator reports, which Verilator
+  prints as a ``%Error: <file>:<line>: Assertion failed in <scope>`` line before it stops
+  the model;
+- a checker probe that no longer fires, which pytest reports as ``DID NOT RAISE``.
+
+The runner judges the first failed test from the JUnit report that pytest writes for the
+run, with the output that the test printed. A test that the simulator ends with no
+assertion in its output is not a kill, and neither is a simulator that crashes on a signal.
+``pmd_sim`` names the signal in its failure (for example ``crashed on signal SIGSEGV``),
+and the runner then goes on with the tests after the crashed one. A row whose tests only
+crash ends as crashed. It fails the run as a survivor does, unless it is waived, and it
+does not go on to a proof.
 
 A row whose old text is not on its stated line fails as misplaced and runs no test. The
 runner does not search for the text elsewhere, because an identical line nearby may not be

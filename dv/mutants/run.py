@@ -12,6 +12,7 @@ import subprocess
 import sys
 import threading
 import time
+from xml.etree import ElementTree
 
 from draw import TableError, locate, read_table
 
@@ -29,8 +30,9 @@ PROOF_SECONDS = 1800
 PROOF_JOBS = 4
 SLOW_TESTS = ("dv/tests/unit/test_kbest.py", "dv/tests/unit/test_qrd.py")
 
-# Lines of a pytest log that show a simulation ran and a check failed
-KILL_MARKS = ("cocotb tests failed", "stopped:", "stopped early", "DID NOT RAISE")
+# Simulator output of an SVA assertion or checker $error that fired
+ASSERTION_LINE = re.compile(r"^(?:\[\d+\] )?%(?:Error|Fatal): (\S+?):(\d+): Assertion failed in (\S+?):?(?:\s|$)",
+                            re.MULTILINE)
 
 print_lock = threading.Lock()
 
@@ -104,6 +106,9 @@ def test_environment():
     env.pop("PMD_BUILD_ONLY", None)
     env.pop("PYTEST_ADDOPTS", None)
 
+    # Keep the error limit of one, so that the first assertion stops the model
+    env.pop("PMD_RAM_RESET_MONITOR", None)
+
     # Share the compiler cache of the main tree between the copies
     env.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
     return env
@@ -130,22 +135,91 @@ def collect(test_file):
     return first, rest
 
 
-def run_tests(tree, row, nodes, stage):
-    """Run test nodes on the mutated copy; killed, passed, no build or timed out"""
-    log = WORK / f"{row['id']}-{stage.split()[0].lower()}.log"
+def classify(message, output):
+    """Outcome of one failed test from its pytest message and captured output
+
+    Only the test's own check, the cycle watchdog, an assertion reported by
+    the simulator or a checker probe that did not raise kills. A crash on a
+    signal, a build error and any other failure do not.
+    """
+    assertion = ASSERTION_LINE.search(output)
+    if "DID NOT RAISE" in message:
+        return "killed", "checker probe did not fire"
+    if assertion:
+        return "killed", f"assertion {assertion.group(3)} ({assertion.group(1)}:{assertion.group(2)})"
+    if "cocotb tests failed:" in message:
+        return "killed", "cocotb test failed"
+    if "crashed on signal" in message:
+        return "crashed", re.search(r"crashed on signal (\S+)", message).group(0)
+    if re.search(r"build of \S+ failed|failed earlier in this session", message):
+        return "no build", message.splitlines()[0][:200]
+    return "unexplained", message.splitlines()[0][:200] if message else "no message"
+
+
+def failed_test(report):
+    """Node ID, message and captured output of the failed test of a JUnit report"""
+    for case in ElementTree.parse(report).getroot().iter("testcase"):
+        problem = case.find("failure")
+        if problem is None:
+            problem = case.find("error")
+        if problem is None:
+            continue
+        path = case.get("file") or case.get("classname", "").replace(".", "/") + ".py"
+        node = f"{path}::{case.get('name')}"
+        output = "".join(part.text or "" for part in case.iter("system-out"))
+        return node, problem.get("message") or "", output
+    return None
+
+
+def run_tests(tree, row, nodes, stage, attempt=1):
+    """Run test nodes on the mutated copy, up to the first failure
+
+    Returns the outcome (passed, killed, crashed, no build, unexplained or
+    timed out), the node ID of the failed test and a detail.
+    """
+    name = f"{row['id']}-{stage.split()[0].lower()}" + (f"-{attempt}" if attempt > 1 else "")
+    log, report = WORK / f"{name}.log", WORK / f"{name}.xml"
+    report.unlink(missing_ok=True)
     command = [sys.executable, "-m", "pytest", "-x", "-q", "-o", "addopts=", "-p", "no:cacheprovider",
-               *nodes]
+               f"--junitxml={report}", "-o", "junit_logging=system-out", *nodes]
     code = run_limited(command, tree, TEST_SECONDS, log)
     if code is None:
-        return "timed out", f"{stage} tests"
+        return "timed out", None, f"{stage} tests"
     if code == 0:
-        return "passed", f"{stage} tests"
+        return "passed", None, f"{stage} tests"
 
-    # A failing cocotb test, an assertion, the cycle watchdog or a silent checker kills
-    text = log.read_text(errors="replace")
-    failed = re.search(r"^FAILED \S+::(\S+)", text, re.MULTILINE)
-    name = failed.group(1) if failed else "no test named"
-    return ("killed" if any(mark in text for mark in KILL_MARKS) else "no build"), name
+    # Judge the failed test by its own message and output
+    failed = failed_test(report) if report.exists() else None
+    if failed is None:
+        return "unexplained", None, f"pytest exit {code} with no failed test, see {log.name}"
+    node, message, output = failed
+    outcome, detail = classify(message, output)
+    return outcome, node, f"{node.split('::')[-1]}: {detail}"
+
+
+def run_past_crashes(tree, row, nodes, stage):
+    """Run test nodes, going on after each test that crashes the simulator
+
+    A crash is no kill, so the nodes after it still run. A row whose tests
+    only crash ends as crashed.
+    """
+    crashes = []
+    while True:
+        outcome, node, detail = run_tests(tree, row, nodes, stage, attempt=len(crashes) + 1)
+        if outcome != "crashed":
+            break
+        crashes.append(detail)
+        if node not in nodes:
+            return "unexplained", f"crashed test {node} is not among the nodes run"
+        nodes = nodes[nodes.index(node) + 1:]
+        if not nodes:
+            outcome = "passed"
+            break
+    if crashes and outcome == "passed":
+        return "crashed", "; ".join(crashes)
+    if crashes:
+        return outcome, f"{detail}, after {'; '.join(crashes)}"
+    return outcome, detail
 
 
 def prove(row, tree, name):
@@ -222,9 +296,14 @@ def judge_row(row, plans, controls, waived):
     has_proof = (PROOFS / f"{row['id']}.eqy").exists()
 
     # A proof or a waiver decides a handset survivor, so its other tests are skipped
-    outcome, detail = run_tests(tree, row, first, "handset")
-    if outcome == "passed" and rest and not has_proof and not waived:
-        outcome, detail = run_tests(tree, row, rest, "CPE and probe")
+    outcome, detail = run_past_crashes(tree, row, first, "handset")
+    if outcome in ("passed", "crashed") and rest and not has_proof and not waived:
+        crashes = detail if outcome == "crashed" else None
+        outcome, detail = run_past_crashes(tree, row, rest, "CPE and probe")
+        if crashes and outcome == "passed":
+            outcome, detail = "crashed", crashes
+        elif crashes:
+            detail = f"{detail}, after {crashes}"
     if outcome == "passed" and has_proof:
         outcome, detail = prove_with_control(row, tree, controls)
     elif outcome == "passed":
@@ -325,7 +404,7 @@ def main():
         if outcome in ("killed", "proved"):
             if waived:
                 failed.append(f"{row['id']} is {outcome} but still waived")
-        elif outcome in ("survived", "unproved") and waived:
+        elif outcome in ("survived", "unproved", "crashed") and waived:
             say(f"mutants: {row['id']} {outcome}, waived: {waivers[row['id']]}")
         else:
             failed.append(f"{row['id']} {outcome} ({detail})")

@@ -4,7 +4,9 @@ import fcntl
 import hashlib
 import json
 import os
+import re
 import shutil
+import signal
 import sys
 import zlib
 from pathlib import Path
@@ -163,20 +165,47 @@ def default_seed(build_name):
     return (zlib.crc32(build_name.encode()) & 0x7FFFFFFF) | 1
 
 
-def _read_results(results_file):
+def _simulator_end(code):
+    """How the simulator process ended, as a clause; None for status 0
+
+    A negative status is the signal that stopped the process, because the
+    runner starts the model itself and not through a shell.
+    """
+    if code == 0:
+        return None
+    if code < 0:
+        try:
+            name = signal.Signals(-code).name
+        except ValueError:
+            name = f"signal {-code}"
+        return f"crashed on signal {name}"
+    return f"exited with status {code}"
+
+
+def _read_results(results_file, end):
+    """Count the cocotb tests of a results file
+
+    Returns the test count, the skipped count, the tests that failed their own
+    check and the tests that the simulator ended. cocotb reports the second
+    kind as SimFailure, for example after an assertion stops the model.
+    """
     if not results_file.is_file():
-        raise AssertionError(f"no cocotb results in {results_file}; the simulator stopped early")
-    tests = failed = skipped = 0
-    failures = []
+        raise AssertionError(
+            f"no cocotb results in {results_file}; the simulator {end or 'exited with status 0'}"
+        )
+    tests = skipped = 0
+    failures, ended = [], []
     for suite in ElementTree.parse(results_file).getroot().iter("testsuite"):
         for case in suite.iter("testcase"):
             tests += 1
             if case.find("skipped") is not None:
                 skipped += 1
-            if case.find("failure") is not None or case.find("error") is not None:
-                failed += 1
-                failures.append(case.get("name"))
-    return tests, failed, skipped, failures
+            problem = case.find("failure")
+            if problem is None:
+                problem = case.find("error")
+            if problem is not None:
+                (ended if problem.get("type") == "SimFailure" else failures).append(case.get("name"))
+    return tests, skipped, failures, ended
 
 
 def _run_name(testcase):
@@ -238,6 +267,9 @@ def _build_once(runner, build, gate):
         print(f"pmd_sim: building {build['hdl_toplevel']} in {build_dir}", flush=True)
         try:
             runner.build(**build)
+        except (RuntimeError, SystemExit) as error:
+            stamp.write_text(json.dumps({"session": session, "config": config, "failed": True}))
+            raise RuntimeError(f"build of {build['hdl_toplevel']} failed: {error}") from error
         except BaseException:
             stamp.write_text(json.dumps({"session": session, "config": config, "failed": True}))
             raise
@@ -271,7 +303,9 @@ def run(
     build_args are added to the usual Verilator options. gate marks a netlist
     build, in which only the testbench signals are public.
     The build goes to build/sim/<build_name>. Raises when a cocotb test fails,
-    when the simulator stops early, or when no test ran.
+    when the simulator ends a test or exits with a status other than 0, or when
+    no test ran. The message leads with the first of these that applies, and a
+    crash names its signal.
     """
     parameters = dict(parameters or {})
     build_name = build_name or toplevel
@@ -372,21 +406,34 @@ def run(
             build_dir=build_dir,
             results_xml=str(results_file),
         )
-        simulator_stopped = None
+        end = runner_exit = None
     except SystemExit as stop:
-        simulator_stopped = f"status {stop.code}"
+        # The runner exits after failed tests of a model that ended with status 0
+        end, runner_exit = None, stop.code
     except RuntimeError as error:
-        simulator_stopped = str(error)
+        runner_exit = None
+        status = re.fullmatch(r"Command failed with return code: (-?\d+)", str(error))
+        if status is None:
+            raise AssertionError(f"simulation of {toplevel} stopped, and the runner gave no status: {error}") from error
+        end = _simulator_end(int(status.group(1)))
 
-    tests, failed, skipped, failures = _read_results(results_file)
+    tests, skipped, failures, ended = _read_results(results_file, end)
     print(
-        f"pmd_sim: {toplevel}: {tests} cocotb tests, {failed} failed, {skipped} skipped",
+        f"pmd_sim: {toplevel}: {tests} cocotb tests, {len(failures) + len(ended)} failed, {skipped} skipped"
+        + (f", the simulator {end}" if end else ""),
         flush=True,
     )
-    if failed:
-        raise AssertionError(f"cocotb tests failed: {', '.join(failures)}")
-    if simulator_stopped is not None:
-        raise AssertionError(f"simulation of {toplevel} stopped: {simulator_stopped}")
+    if failures:
+        raise AssertionError(f"cocotb tests failed: {', '.join(failures + ended)}")
+    if ended:
+        raise AssertionError(
+            f"simulation of {toplevel} ended early in cocotb tests {', '.join(ended)}; "
+            f"the simulator {end or 'exited with status 0'}"
+        )
+    if end is not None:
+        raise AssertionError(f"simulation of {toplevel} stopped after its cocotb tests; the simulator {end}")
+    if runner_exit is not None:
+        raise AssertionError(f"the cocotb runner exited with status {runner_exit} after the tests of {toplevel} passed")
     if tests - skipped == 0:
         raise AssertionError(f"no cocotb test ran in {test_module}")
     return results_file
