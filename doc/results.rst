@@ -607,7 +607,9 @@ store the macro models and the include folder ``rtl``:
      rtl/lint_waivers.vlt rtl/pmd_pkg.sv rtl/pmd_ram_1r1w_tile.sv rtl/pmd_ram_1r1w.sv syn/pmd_ram_1r1w_syn.sv \
      -f dv/macros/pmd_macros.f
 
-Every layout wrapper in the table passes this check with no waiver of its own.
+The wrappers that leave interface members unread give ``UNUSEDSIGNAL`` warnings: those of
+``pmd_dma``, the ingest packet reader, the QRD output path and the R inversion, and the
+RE issue's, which its waiver file covers. The other layout wrappers pass with no waiver.
 ``syn/pnr_summary.py`` reads the reports of one run and prints its row of the layout
 table, with the routed and unrouted nets, the placed cell count and the macros, and it
 stops with an error on any missing report or unparsed line:
