@@ -287,6 +287,30 @@ microarchitecture document), except in the QRD tree level row.
      - Within 5 to 48 min and 5.7 GB, three flow threads
      - ``make pnr SYNTH_TOP=pmd_rinv_scale_syn CORE_UTILIZATION=30
        SYNTH_FILES="rtl/pmd_pkg.sv rtl/pmd_rinv_scale.sv syn/pmd_rinv_scale_syn.sv"``
+   * - QRD output path into the selector (CPE), reduced: R's diagonal, the permutation and
+       the decision from the row stores of the column steps through the pivot order select
+       into the selector's metric stage, 56 fakeregfile 32x46 with macro inputs from latches
+     - 24,372 (17,547 placed) and 56 macros
+     - 0, no unrouted net
+     - +176.8 / +922.6 ps
+     - +52.9 / +20.1 ps
+     - Map
+     - 37 min, 9.0 GB, two flow threads
+     - ``make pnr FLOW_CORES=2 CORE_UTILIZATION=30 SYNTH_TOP=pmd_qrd_select_syn
+       SYNTH_PARAMS="REDUCED 1" SYNTH_OPT_HIER=1 SYNTH_NAME=pmd_qrd_select_layout``
+       with the files of its wrapper row
+   * - Input stage of the R inversion (CPE), reduced: the capture of R's real half above the
+       diagonal, the sigma square, the diagonal minimum and the reciprocal request select
+       with ``pmd_recip``, through ``syn/pmd_rinv_prep_syn.sv``
+     - 21,627 (22,306 placed)
+     - 0, no unrouted net
+     - +608.6 / +1,524.8 ps
+     - +58.5 / +27.5 ps
+     - Map
+     - 32 min, 7.6 GB, two flow threads
+     - ``make pnr FLOW_CORES=2 CORE_UTILIZATION=30 SYNTH_TOP=pmd_rinv_prep_syn
+       SYNTH_HIERARCHICAL=0 SYNTH_NAME=pmd_rinv_prep_layout`` with the files of its
+       wrapper row
    * - ``pmd_select`` (CPE), through the pin-limited ``syn/pmd_select_cpe_syn.sv``
      - 49,455 (52,595 placed)
      - 0, no unrouted net
@@ -382,6 +406,18 @@ there drives 350 registers and 8 macro clock pins. These figures were read from 
 routed database of the run with OpenSTA's ``report_checks`` to the latch inputs and the
 macro write-data pins.
 
+The two reduced rows are of wrappers that fold only what their timed paths feed, so
+synthesis removes the rest (Layout wrappers). In the QRD output path, the worst setup path
+at the slow corner is the one of interest, from a row-store macro of the fifth column step
+through the pivot order select into ``u_select/metric_log_max``, and it loses 389 ps
+between synthesis (+566.2 ps) and routing. The reduction leaves out Q1H, the off-diagonal
+R and 48 of the 104 macros, and with them most of the load on the permutation bits, which
+drive up to 288 select inputs each in the whole path. In the R inversion's input stage,
+the worst path runs from ``prep_layers`` to ``diag_min``. The capture enable there drives
+about 800 registers where the whole unit has about 6,700, and that enable is the worst
+path of the whole wrapper before placement (+482.4 ps, Synthesis of units), so the
+reduced run does not time it.
+
 The table below gives how far each unit has been laid out.
 
 .. list-table::
@@ -405,17 +441,20 @@ The table below gives how far each unit has been laid out.
      - ``syn/pmd_clock_gate_syn.sv``
    * - ``pmd_qrd``
      - By sub-module: one tree level of each build and the CPE row store routed clean.
-       The output path through the selector's first stage (``syn/pmd_qrd_select_syn.sv``,
-       71,769 cells and 104 macros) is synthesized only. It has not been laid out, because
-       layouts of 52,000 to 62,000 placed cells peaked at 16.0 to 20.5 GB here, and the
-       machine has 24 GB
-     - ``syn/pmd_qrd_level_syn.sv``, ``syn/pmd_ram_1r1w_syn.sv``
+       The output path through the selector's first stage routed clean at a reduced size,
+       with R's diagonal, the permutation and the decision. The whole path
+       (``syn/pmd_qrd_select_syn.sv``, 71,769 cells and 104 macros) is synthesized only,
+       because layouts of 52,000 to 62,000 placed cells peaked at 16.0 to 20.5 GB here,
+       and the machine has 24 GB
+     - ``syn/pmd_qrd_level_syn.sv``, ``syn/pmd_ram_1r1w_syn.sv``,
+       ``syn/pmd_qrd_select_syn.sv``
    * - ``pmd_rinv``
-     - By sub-module: the back substitution, the filter and the scale routed clean. Its own
-       logic with the input stage (``syn/pmd_rinv_syn.sv``, 67,785 cells) is synthesized
-       only, for the memory reason given for the QRD output path
+     - By sub-module: the back substitution, the filter and the scale routed clean, and
+       the input stage at a reduced size, with the real half of R. Its own logic whole
+       (``syn/pmd_rinv_syn.sv``, 67,785 cells) is synthesized only, for the memory reason
+       given for the QRD output path
      - ``syn/pmd_rinv_scale_syn.sv``, ``syn/pmd_rinv_filter_syn.sv``,
-       ``syn/pmd_rinv_backsub_syn.sv``
+       ``syn/pmd_rinv_backsub_syn.sv``, ``syn/pmd_rinv_prep_syn.sv``
    * - ``pmd_kbest``
      - By sub-module: the expander of each build, one sorter engine and the row store of
        layer 0, alone and behind the clock gate, routed clean
