@@ -1271,8 +1271,9 @@ committed before a new row runs. When an RTL change moves a row's line, the chan
 updates the row's line number. The old and new text stay as drawn. A row leaves the table
 only if its mutant does not build or its line is gone. It then moves to
 ``dv/mutants/removed.tsv`` with the reason, and a later draw adds a replacement of the
-same kind. The draw and ``make mutants`` stop with an error when a table is missing or a
-row does not parse. Only the first draw, with neither table present, starts both.
+same kind. The draw and ``make mutants`` stop with an error when a table that they read
+is missing or a row does not parse. Only the first draw, with neither table present,
+starts both.
 
 ``make mutants`` applies each mutant to a copy of the tree, on the row's stated line, and
 runs the row's test file on that copy. The handset tests run first and stop at the first
