@@ -5,7 +5,8 @@ sits between a channel estimator and an LDPC rate-recovery path. For every resou
 group it runs a sorted MMSE-extended QR decomposition, chooses between a K-best list
 sphere detector and an LMMSE detector, and delivers clipped 8-bit max-log LLRs with a
 status word per group. The block is written in SystemVerilog for one 425 MHz clock on
-ASAP7 and comes in two builds that share one core.
+ASAP7 and comes in two builds that share one core. This is release 1.0, and the VERSION
+register reads major 1, minor 0 (interface specification, Registers).
 
 ```
   handset: ch_t*, re_t* ──────────────────────┐
