@@ -335,12 +335,12 @@ microarchitecture document), except in the QRD tree level row.
        dv/tests/unit/pmd_mve_tb.sv"``
    * - ``pmd_dma`` (CPE), through the flat-port ``syn/pmd_dma_syn.sv``, 4 fakeregfile 64x64
        with macro inputs from latches
-     - 52,397 (54,823 placed) and 4 macros
+     - 52,357 (54,831 placed) and 4 macros
      - 0, no unrouted net
-     - +202.1 / +322.0 ps
-     - +50.2 / +21.5 ps
+     - +163.1 / +303.6 ps
+     - +49.5 / +18.4 ps
      - Map
-     - 66 min, 17.1 GB, three flow threads
+     - 71 min, 17.5 GB, three flow threads
      - ``make pnr FLOW_CORES=3 SYNTH_TOP=pmd_dma_syn CORE_UTILIZATION=30
        SYNTH_FILES="rtl/pmd_pkg.sv rtl/pmd_axi_if.sv rtl/pmd_axis_if.sv
        rtl/pmd_dma_ar_if.sv rtl/pmd_dma_buffer_if.sv rtl/pmd_dma_burst_if.sv
@@ -394,7 +394,9 @@ Every RAM in the rows marked "macro inputs from latches" is fed through the latc
 ``pmd_ram_1r1w`` (Timing in the microarchitecture document). The setup slack at a latch
 input is taken at the latch's opening edge, the falling edge, before any borrowing, so it
 understates the margin. The RE issue's worst setup path at both corners is of that kind,
-from the abort input port through the bank select to a read-enable latch.
+from the abort input port through the bank select to a read-enable latch, and so is that
+of ``pmd_dma``, from the LLR stream's ``tuser`` input to a write-data latch of the write
+buffer.
 
 The gated row store's slow-corner setup figure is at a latch input that borrows 308.4 ps
 through the pivot square, and that path meets setup at the macro pin by +704.7 ps, which
@@ -488,10 +490,7 @@ The table below gives how far each unit has been laid out.
      - Whole, through a pin-limited wrapper that shifts the inputs in and folds the outputs
      - ``syn/pmd_select_cpe_syn.sv``
    * - ``pmd_dma``
-     - Whole, through a flat-port wrapper, on the RTL before the channel read hold and the
-       channel count. A layout of the RTL with both was stopped in detailed routing after
-       46 minutes, when the machine ran out of memory with a second layout beside it
-       (17.7 GB at its peak)
+     - Whole, through a flat-port wrapper
      - ``syn/pmd_dma_syn.sv``
 
 ``make pnr`` also reports the setup and hold slack at the enable of every ICG cell. The
