@@ -67,7 +67,7 @@ def main():
     stat = reports / "synth_stat.txt"
     if not stat.is_file():
         fail(f"{stat} is missing")
-    modules = read_stat(stat)
+    modules, _ = read_stat(stat)
     if top not in modules:
         fail(f"{top} has no section in {stat}")
     synthesized = totals(modules, top, {})
