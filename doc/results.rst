@@ -197,6 +197,17 @@ microarchitecture document), except in the QRD tree level row.
      - 51 min, 8.6 GB, two flow threads, beside another layout
      - ``make pnr FLOW_CORES=2 SYNTH_TOP=pmd_ingest_reader_syn CORE_UTILIZATION=30`` with
        the files of its wrapper row (Layout wrappers)
+   * - Ingest's normalizer (CPE, ``DMA 1``), through ``syn/pmd_normalize_syn.sv``
+     - 52,551 (53,147 placed)
+     - 0, no unrouted net
+     - +461.5 / +1,460.9 ps
+     - +57.0 / +26.5 ps
+     - Map
+     - 47 min from clock tree synthesis on, 15.9 GB, three flow threads. The first start
+       was stopped in global routing to free memory for another layout, and the run went
+       on from its clock tree.
+     - ``make pnr FLOW_CORES=3 SYNTH_TOP=pmd_normalize_syn CORE_UTILIZATION=30`` with the
+       files of its wrapper row (Layout wrappers)
    * - QRD row store (CPE), 32 x 579 on 13 fakeregfile 32x46, macro inputs from latches
      - 1,790 (4,719 placed) and 13 macros
      - 0, no unrouted net
@@ -463,10 +474,9 @@ The table below gives how far each unit has been laid out.
      - ``syn/pmd_kbest_sorter_syn.sv``, ``syn/pmd_ram_1r1w_syn.sv``,
        ``syn/pmd_kbest_expand_syn.sv``, ``syn/pmd_kbest_rows_gate_syn.sv``
    * - ``pmd_ingest``
-     - By sub-module: the packet reader with the RE buffer routed clean (CPE), and the
-       normalizer synthesized only (CPE). Synthesized whole with the RE issue (Synthesis
-       of units). Two whole-unit layouts did not
-       finish: the first was stopped for memory in detailed routing at 20 % (10.5 GB),
+     - By sub-module: the packet reader with the RE buffer and the normalizer routed clean
+       (CPE). Synthesized whole with the RE issue (Synthesis of units). Two whole-unit
+       layouts of earlier RTL did not finish: the first was stopped for memory in detailed routing at 20 % (10.5 GB),
        beside two full-top syntheses, and the second, with ``FLOW_CORES=2``, for time in
        the first pass of detailed routing at 80 %, with 5,462 violations open and 14.2 GB
        in use

@@ -168,25 +168,24 @@ The test suite passes with these items open. Each has its reason.
    die), the register file with the job queue, the RE issue, `pmd_mve`, `pmd_dma`,
    `pmd_lmmse_llr`, `pmd_list_llr`, `pmd_pack`, a `pmd_ram_1r1w` of 256 x 128, the K-best
    clock gate, a QRD tree level of each build and the QRD row store, the K-best expander
-   of each build, sorter engine and row store (also behind the clock gate), the R inversion's back
-   substitution, filter and scale, and ingest's packet reader with the RE buffer at the
-   CPE's size (`syn/pmd_ingest_reader_syn.sv`). The `pmd_dma` layout is of the RTL before the
-   channel read hold and the channel count, which add two compares to the read burst
-   issue. The layout of the register file with the job queue is of the RTL before the
-   VERSION register and before the register file stopped forcing the K-best clock in
-   reset, and that of the sorter engine is of the RTL before the sorter numbered loaded
-   parents by its count alone. Layouts of 52,000 to 62,000 placed cells peaked at 16.0 to
-   20.5 GB on this 24 GB machine, so they run one at a time. A layout of the current
-   `pmd_dma` was stopped in detailed routing when memory ran out beside a second layout,
-   and two layouts of earlier `pmd_ingest` RTL through its test top (40,566 cells) did not
-   finish, one for memory and one for time. These parts are timed before placement only,
-   through wrappers at the CPE's size (results document, Synthesis of units): the QRD's R, Q1H and permutation from the
-   row-store macro outputs through the permutation select into the selector's first
-   stage, with no flop between (+637.6 ps, 71,769 cells), the R inversion's own logic with
-   its input stage (+482.4 ps, 67,785 cells) and ingest's normalizer (+818.1 ps). The
-   first two wrappers are larger than
-   any layout that has fit in 24 GB. Both tops meet setup and hold at both corners before
-   placement only, with ideal clocks, and no run sets a clock uncertainty.
+   of each build, sorter engine and row store (also behind the clock gate), the R
+   inversion's back substitution, filter and scale, and ingest's packet reader with the RE
+   buffer and its normalizer, both at the CPE's size. The layout of the register file with
+   the job queue is of the RTL before the VERSION register and before the register file
+   stopped forcing the K-best clock in reset, and that of the sorter engine is of the RTL
+   before the sorter numbered loaded parents by its count alone. Two paths at the CPE's
+   size are laid out at reduced sizes only, because their whole wrappers (71,769 and 67,785
+   cells) are larger than any layout that has fit in this machine's 24 GB. The QRD output
+   path, from the row-store macros through the permutation select into the selector's
+   metric stage with no flop between, routed clean with R's diagonal, the permutation and
+   the decision and 56 of its 104 macros, at +176.8 ps of setup slack at the slow corner
+   on that path (`make pnr SYNTH_TOP=pmd_qrd_select_syn SYNTH_PARAMS="REDUCED 1"`). Its
+   permutation bits drive up to 288 select inputs each in the whole path and far fewer in
+   the reduced one. The R inversion's input stage routed clean with the real half of R
+   (`make pnr SYNTH_TOP=pmd_rinv_prep_syn`), but its capture enable, which drives about
+   6,700 registers in the whole unit and is its worst path before placement (+482.4 ps),
+   drives about 800 there. Both tops meet setup and hold at both corners before placement
+   only, with ideal clocks, and no run sets a clock uncertainty.
 2. The K-best row stores are on the gated clock but are written from R inversion flops on
    the free-running clock, through a 16 x 16 pivot square with no register after it, so
    hold at their input latches depends on the clock gate's insertion delay. Behind the
