@@ -94,7 +94,8 @@ Layout
 ------
 
 The full design is far above 40,000 cells, so it is laid out unit by unit through the
-stock flow, with the same configuration and constraints as synthesis. A unit is laid out
+stock flow, with the same configuration and constraints as synthesis, and two paths of the
+CPE that are too large for this machine's memory are laid out at reduced sizes. A unit is laid out
 through its unit test top or through a wrapper in ``syn/``, and each run names the
 unit's sources and that top in ``SYNTH_FILES``, as the unit's test lists them. The test
 tops have wide flat ports, so the pin count sets the die size. The port delays are timed

@@ -156,7 +156,8 @@ handset and 192 in the CPE), and a row without one says so.
 Synthesis, layout and gate-level runs, with the area and bits of every unit, are in the
 results document. The full design is far above 40,000 cells, so `make pnr` lays it out
 unit by unit, each through its test top or a layout wrapper in `syn/`, with the one
-configuration and SDC in `syn/`.
+configuration and SDC in `syn/`. Two paths of the CPE are laid out at reduced sizes
+(known issue 1).
 
 ## Known issues
 
