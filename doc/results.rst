@@ -95,9 +95,9 @@ Layout
 
 The full design is far above 40,000 cells, so it is laid out unit by unit through the
 stock flow, with the same configuration and constraints as synthesis, and two paths of the
-CPE that are too large for this machine's memory are laid out at reduced sizes. A unit is laid out
-through its unit test top or through a wrapper in ``syn/``, and each run names the
-unit's sources and that top in ``SYNTH_FILES``, as the unit's test lists them. The test
+CPE that are too large for this machine's memory are laid out at reduced sizes. A unit
+is laid out through its unit test top or through a wrapper in ``syn/``, and each run names
+the unit's sources and that top in ``SYNTH_FILES``, as the unit's test lists them. The test
 tops have wide flat ports, so the pin count sets the die size. The port delays are timed
 from the clock pin of one register of the block (Port constraints in the
 microarchitecture document), except in the QRD tree level row.
@@ -125,14 +125,14 @@ microarchitecture document), except in the QRD tree level row.
        SYNTH_FILES="rtl/pmd_pkg.sv rtl/pmd_qrd_out_if.sv rtl/pmd_table_if.sv
        rtl/pmd_select.sv dv/tests/unit/pmd_select_tb.sv"``
    * - ``pmd_regs`` and ``pmd_job_queue`` (handset)
-     - 15,540
+     - 15,571 (14,751 placed)
      - 0, no unrouted net
-     - +136.2 / +519.2 ps
-     - +104.1 / +51.5 ps
-     - Map, RTL before the VERSION register and before the register file stopped forcing
-       the K-best clock in reset
-     - Within 5 to 48 min and 5.7 GB, three flow threads
-     - ``make pnr SYNTH_TOP=pmd_job_queue_tb CORE_UTILIZATION=30 SYNTH_FILES="rtl/pmd_pkg.sv
+     - +110.0 / +524.7 ps
+     - +101.2 / +50.3 ps
+     - Map
+     - 42 min, 4.9 GB, one flow thread, beside another layout
+     - ``make pnr FLOW_CORES=1 SYNTH_TOP=pmd_job_queue_tb CORE_UTILIZATION=30
+       SYNTH_FILES="rtl/pmd_pkg.sv
        rtl/pmd_ctrl_if.sv rtl/pmd_abort_if.sv rtl/pmd_job_if.sv rtl/pmd_table_if.sv
        rtl/pmd_ring_if.sv rtl/pmd_status_if.sv rtl/pmd_fault_if.sv rtl/pmd_desc_check.sv
        rtl/pmd_job_queue.sv rtl/pmd_regs.sv dv/tests/unit/pmd_job_queue_tb.sv"``
