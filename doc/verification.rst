@@ -1215,7 +1215,7 @@ load average of 13 to 17, 11 to 60 minutes apart. Times are wall time with the p
 time of the task's processes in parentheses, in seconds. The last column is one run of
 ``make formal`` with three jobs. The serial ``make formal`` with two jobs per proof file
 took 2,294 s on this machine in an earlier run and 24 minutes in a CI run. In the last CI
-run, beside the simulations, ``make formal`` took 242 s (Continuous integration).
+run, beside the simulations, ``make formal`` took 179 s (Continuous integration).
 
 ========================= ====== =========== =========== ================
 Task                      Result Before      After       ``make formal``
@@ -1403,7 +1403,7 @@ and prints the log of each background step once it has waited for it, lint and e
 after the coverage step and the proofs at the end. Every step prints the seconds since the
 start of the run.
 
-The last run passed in 770 s (13 minutes) against the 30 minutes aimed at, on a clean
+The last run passed in 667 s (11 minutes) against the 30 minutes aimed at, on a clean
 clone with an empty HOME and an empty compiler cache, on the 8-core machine. It left
 3.3 GB in ``build``. The runner deletes the precompiled
 headers of each model once it is linked, because they took 5 GB of a run. An earlier CI
@@ -1414,16 +1414,16 @@ make them fail, so ``.ci/run`` now stops at once when less than 6 GB is free.
 Step                                 Time     Result
 ==================================== ======== ==========================================
 Packages, disk and tool check        2 s
-``make lint``, in the background     48 s     PASS
-``make elab``, in the background     92 s     PASS
-``make coverage`` (6 test jobs)      504 s    431 passed and 2 expected failures, the
+``make lint``, in the background     30 s     PASS
+``make elab``, in the background     70 s     PASS
+``make coverage`` (6 test jobs)      412 s    432 passed and 2 expected failures, the
                                               known issues
                                               ``fault_capture_rank_deficient_slow_read``
                                               and ``throughput_kbest8_slow_read`` of the
                                               CPE top, 92.1 % lines, 92.5 % branches,
                                               157 of 157 required cover points
-``make mutants``                     256 s    32 killed, 5 proved, 1 waived
-``make formal``, in the background   242 s    21 tasks PASS, done during the coverage step
+``make mutants``                     245 s    32 killed, 5 proved, 1 waived
+``make formal``, in the background   179 s    21 tasks PASS, done during the coverage step
 ==================================== ======== ==========================================
 
 An earlier run, before the builds were shared, took 44 minutes 27 seconds, 1,652 s of it in ``make
