@@ -97,7 +97,7 @@ AUTO = fixed.DET_AUTO
 ABORT_SUMMARY = "job %d aborted: %d groups whole, %d ABORTED, %d never read, %d LLR lines in the closed group"
 PACK_CHECKER = "u_top.u_core.u_pack.u_pack_checker"
 MVE_CHECKER = "u_top.u_core.u_mve.u_mve_checker"
-BUILD_VALUE = cpe.NR | cpe.NT_MAX << 4 | pk.SLOTS << 8 | 5 << 12 | 1 << 16
+BUILD_VALUE = pk.build_word(cpe.NR, cpe.NT_MAX, 1)
 
 
 async def start(dut, busy=0.0, read_latency=8, write_latency=4, labels=None, thresholds=None):

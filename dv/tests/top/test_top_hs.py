@@ -1249,8 +1249,7 @@ async def register_map(dut):
     async def body():
         assert await env.read(pk.ID) == pk.ID_VALUE
         build = await env.read(pk.BUILD)
-        log2_contexts = pk.CONTEXTS.bit_length() - 1
-        assert build == 4 | 4 << 4 | pk.SLOTS << 8 | log2_contexts << 12, f"BUILD reads {build:#x}"
+        assert build == pk.build_word(4, 4, 0), f"BUILD reads {build:#x}"
         version = await env.read(pk.VERSION)
         assert version == pk.VERSION_VALUE, f"VERSION reads {version:#x}"
         dut._log.info("VERSION reads release %d.%d", version >> 8 & 0xFF, version & 0xFF)

@@ -1196,7 +1196,7 @@ def test_register_header():
         word = pk.build_word(nr, layers, cpe)
         decoded = [(word & defines[f"BUILD_{name}_MASK"]) >> defines[f"BUILD_{name}_SHIFT"]
                    for name in ("NR", "LAYERS", "SLOTS", "LOG2_CONTEXTS")]  # fmt: skip
-        assert decoded == [nr, layers, pk.SLOTS, 5] and bool(word & defines["BUILD_CPE"]) == bool(cpe), f"{decoded}"
+        assert decoded == [nr, layers, pk.SLOTS, pk.CONTEXTS.bit_length() - 1] and bool(word & defines["BUILD_CPE"]) == bool(cpe), f"{decoded}"
     release = [(pk.VERSION_VALUE & defines[f"VERSION_{name}_MASK"]) >> defines[f"VERSION_{name}_SHIFT"]
                for name in ("MAJOR", "MINOR")]  # fmt: skip
     assert release == [pk.RELEASE_MAJOR, pk.RELEASE_MINOR], f"VERSION decodes as {release}"
