@@ -13,6 +13,8 @@ for directory in (TESTS_DIR, MODEL_DIR):
     if str(directory) not in sys.path:
         sys.path.insert(0, str(directory))
 
+import pmd_sim  # noqa: E402  (found through the path above)
+
 # Items that start first in the two passes of make test, longest first, by
 # node ID prefix. The rest follow in collection order. The top-level models
 # take longest to build, and the CPE unit benches take longest to run.
@@ -36,9 +38,10 @@ START_FIRST = (
 
 
 def pytest_collection_modifyitems(config, items):
-    # A known issue still runs. It is reported as XFAIL while it fails and as
-    # XPASS once it passes, without failing the run, so that the mark can be
-    # removed in the change that fixes it.
+    # A known issue still runs. It is reported as XFAIL only while it fails on the
+    # KnownShortfall that its own figure check raises, and as XPASS once it passes,
+    # so that the mark can be removed in the change that fixes it. Any other
+    # failure of a marked case fails the run.
     for item in items:
         marker = item.get_closest_marker("known_issue")
         if marker is None:
@@ -46,7 +49,9 @@ def pytest_collection_modifyitems(config, items):
         reason = marker.kwargs.get("reason") or (marker.args[0] if marker.args else "")
         if not reason:
             raise pytest.UsageError(f"{item.nodeid}: known_issue needs a reason")
-        item.add_marker(pytest.mark.xfail(reason=f"known issue: {reason}", strict=False, run=True))
+        item.add_marker(
+            pytest.mark.xfail(reason=f"known issue: {reason}", raises=pmd_sim.KnownShortfall, strict=False, run=True)
+        )
 
     # Keep the items that build a model for the build pass of make test
     first = START_FIRST

@@ -64,6 +64,13 @@ GATE_CELL_MODELS = "$FLOW_HOME/platforms/asap7/verilog/stdcell"
 GATE_CONTROL = REPO_ROOT / "dv" / "tests" / "gate" / "pmd_gate.vlt"
 GATE_SEQUENTIAL_CELLS = REPO_ROOT / "dv" / "tests" / "gate" / "pmd_gate_cells.sv"
 
+
+class KnownShortfall(AssertionError):
+    """The one shortfall that a known_issue mark names, raised only by the check of that
+    figure once every other check of the case has passed. Any other failure of a marked
+    case fails the run."""
+
+
 # Warnings switched off in simulation builds, mapped to their reasons. Lint
 # runs -Wall on its own, so only warnings that are on by default count here.
 SIMULATION_WAIVERS = {}
@@ -186,15 +193,16 @@ def _read_results(results_file, end):
     """Count the cocotb tests of a results file
 
     Returns the test count, the skipped count, the tests that failed their own
-    check and the tests that the simulator ended. cocotb reports the second
-    kind as SimFailure, for example after an assertion stops the model.
+    check, the tests that the simulator ended and the tests that failed only on
+    a KnownShortfall. cocotb reports the second kind as SimFailure, for example
+    after an assertion stops the model.
     """
     if not results_file.is_file():
         raise AssertionError(
             f"no cocotb results in {results_file}; the simulator {end or 'exited with status 0'}"
         )
     tests = skipped = 0
-    failures, ended = [], []
+    failures, ended, shortfalls = [], [], []
     for suite in ElementTree.parse(results_file).getroot().iter("testsuite"):
         for case in suite.iter("testcase"):
             tests += 1
@@ -203,9 +211,16 @@ def _read_results(results_file, end):
             problem = case.find("failure")
             if problem is None:
                 problem = case.find("error")
-            if problem is not None:
-                (ended if problem.get("type") == "SimFailure" else failures).append(case.get("name"))
-    return tests, skipped, failures, ended
+            if problem is None:
+                continue
+            kind = problem.get("type")
+            if kind == "SimFailure":
+                ended.append(case.get("name"))
+            elif kind == KnownShortfall.__name__:
+                shortfalls.append(f"{case.get('name')}: {problem.get('message')}")
+            else:
+                failures.append(case.get("name"))
+    return tests, skipped, failures, ended, shortfalls
 
 
 def _run_name(testcase):
@@ -417,9 +432,10 @@ def run(
             raise AssertionError(f"simulation of {toplevel} stopped, and the runner gave no status: {error}") from error
         end = _simulator_end(int(status.group(1)))
 
-    tests, skipped, failures, ended = _read_results(results_file, end)
+    tests, skipped, failures, ended, shortfalls = _read_results(results_file, end)
     print(
-        f"pmd_sim: {toplevel}: {tests} cocotb tests, {len(failures) + len(ended)} failed, {skipped} skipped"
+        f"pmd_sim: {toplevel}: {tests} cocotb tests, {len(failures) + len(ended) + len(shortfalls)} failed, "
+        f"{len(shortfalls)} of them on a known shortfall, {skipped} skipped"
         + (f", the simulator {end}" if end else ""),
         flush=True,
     )
@@ -432,6 +448,9 @@ def run(
         )
     if end is not None:
         raise AssertionError(f"simulation of {toplevel} stopped after its cocotb tests; the simulator {end}")
+    # The runner exits with status 1 after a failed test, so a known shortfall comes first
+    if shortfalls:
+        raise KnownShortfall("; ".join(shortfalls))
     if runner_exit is not None:
         raise AssertionError(f"the cocotb runner exited with status {runner_exit} after the tests of {toplevel} passed")
     if tests - skipped == 0:

@@ -13,6 +13,7 @@ from cocotbext.apb import ApbBus, ApbMaster
 from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStreamSource
 
 from pmd_model import channel, constellation, fixed, txn
+from pmd_sim import KnownShortfall
 from pmd_model import packets as pk
 
 PERIOD_NS = 10
@@ -568,6 +569,10 @@ class TopEnv:
             result = await with_timeout(body, cycles * PERIOD_NS, "ns")
             assert not self.violations, f"{len(self.violations)} violations; first: {self.violations[0]}"
             return result
+        except KnownShortfall:
+            # Report a noted violation ahead of the known shortfall, which it must not hide
+            assert not self.violations, f"{len(self.violations)} violations; first: {self.violations[0]}"
+            raise
         except SimTimeoutError:
             raise AssertionError(
                 f"watchdog: no finish within {cycles} cycles; {len(self.received)} frames received, "
