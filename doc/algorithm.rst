@@ -144,7 +144,7 @@ Outputs, for ``j, i < L``:
 Columns already taken as pivots are zero in every active row, so rotating them too
 leaves the result unchanged.
 
-For sx above zero the result is orthonormal within
+For sx above zero and every R[j][j] above zero the result is orthonormal within
 ``max |Q1H Q1H^H 2^-32 + (sx / 8)^2 R^-H R^-1 - I| <= 2^-8 + 2 NR / (sx / 8)`` over the
 L x L entries.
 

@@ -126,7 +126,7 @@ Reset
 -----
 
 ``rst_n`` is synchronous and resets the whole block, which is one clock and reset domain.
-While ``rst_n`` is low, ``pready`` is low, ``ch_tready``, ``re_tready`` and ``llr_tvalid``
+``rst_n`` may be low for one cycle or more. While ``rst_n`` is low, ``pready`` is low, ``ch_tready``, ``re_tready`` and ``llr_tvalid``
 are low, ``irq`` is low, and the CPE master raises no ``arvalid``, ``awvalid`` or
 ``wvalid`` and holds ``bready`` and ``rready`` low. A reset in mid-traffic truncates every packet in flight, so the neighbouring
 blocks must share the reset. In the CPE this includes the interconnect and the memory:
@@ -135,7 +135,7 @@ before the reset may arrive after it. Reset empties the descriptor slots and the
 completion FIFO, and every register reads zero after it except ID, BUILD and VERSION,
 which are constants, and the threshold and bit-label tables, which are not reset. Firmware
 must load the tables before it submits a job. The first cycle after ``rst_n`` rises
-accepts an APB access and a stream beat.
+accepts an APB access whose access phase is that cycle, and a stream beat.
 
 Streams (handset)
 -----------------
@@ -297,8 +297,9 @@ FIFO, as deep as the slots, never overflows.
 Completion codes: 0 OK (every group OK), 1 DESC_ERROR (placeholder), 2 GROUP_ERROR (at
 least one group MALFORMED), 3 ABORTED, 4 BUS_ERROR (CPE). When several apply, the first in
 the order DESC_ERROR, ABORTED (the job was aborted or a group was ABORTED), BUS_ERROR,
-GROUP_ERROR is reported. The record also counts the job's groups whose status was not OK,
-saturating at 65535, which is zero for a placeholder. Records are pushed at most one per
+GROUP_ERROR is reported. The record also counts the job's status beats that left with a code
+other than OK, saturating at 65535, which is zero for a placeholder. Groups of an aborted
+job that send no status are not counted. Records are pushed at most one per
 cycle, and a record is pushed within five cycles of becoming eligible.
 
 Matching packets to jobs
@@ -342,9 +343,11 @@ Faults
 Every fault is captured when it is detected: the fault capture register holds the first
 fault's code, job ID and group index until firmware clears it, the counter of the fault's
 code counts every occurrence, and the FAULT interrupt cause is set. Capture happens within
-2,000 cycles of the block accepting the faulty descriptor or input beat, provided that the
-LLR stream is not held off for longer than that. A group raises ZERO_LAYER at most once
-and INPUT_SAT at most twice, once for input samples at full scale and once for received
+2,000 cycles of the block accepting the faulty descriptor or input beat, and for
+SIGMA_ZERO, RANK_DEFICIENT, ZERO_LAYER and INPUT_SAT within 2,000 cycles of the last beat
+of the group's input, provided that the LLR stream is not held off for longer than that.
+A group raises PKT_LENGTH at most once, whichever of its packets is wrong, ZERO_LAYER at
+most once and INPUT_SAT at most twice, once for input samples at full scale and once for received
 samples that overflow after the exponent shift. Ingest raises both, the second once it
 holds the group's exponent and all its REs (at the latest when the group takes its
 context), so that a late RE of a slow group is not reported only when it is issued. A
@@ -501,7 +504,8 @@ An error response on any beat of a group's reads makes the group BUS_ERROR. The 
 beat's data is replaced by zero and the packet is passed on whole, and the group then
 carries zero LLRs of its descriptor's size and a status word with code BUS_ERROR and zero
 flags, exponent and counts, as a MALFORMED group does. Fault BUS_ERROR is captured with the
-job ID and group index at the group's first read error, and no packet fault is raised.
+job ID and group index at the group's first read error, no packet fault is raised, and a
+group with a read error raises no fault of its data.
 An error on a read that is drained after an abort (see Abort in the CPE) raises the fault
 in the same way, and no group carries it.
 
@@ -559,6 +563,10 @@ reach a later job, even one that reuses its job ID. The groups of the job that h
 context are written as the Abort section gives, and no burst is left half sent on any
 channel.
 
+An abort is too late once the write address of the job's last status block has been
+issued, and takes effect while the job's last group has no read issued. In between,
+either outcome can occur, and ABORT_STATUS.FOUND tells which.
+
 The DMA does not read ahead across jobs: the reads of a job start when ingest starts it,
 which is when the previous job's input has ended. A job therefore runs below one RE every
 8 cycles unless it has enough groups to hide one read latency and the write of its last
@@ -574,7 +582,7 @@ Offset    Name              Access Fields
 0x004     BUILD             RO     3:0 NR, 7:4 maximum layers, 10:8 slots, 15:12 log2 of the contexts, 16 CPE
 0x008     CTRL              RW     0 KBEST_CLK_FORCE, 1 RING_ENABLE (CPE)
 0x00C     STATUS            RW     0 SUBMIT_OVERFLOW (sticky, write 1 to clear), 6:4 slots in use (RO),
-                                   12 ingest busy (RO)
+                                   12 ingest busy (RO), set while a started job's input is not finished
 0x010     IRQ_ENABLE        RW     0 COMPLETION, 1 FAULT, 2 RING_HALT, 3 SUBMIT_OVERFLOW
 0x014     IRQ_STATUS        RO     0 COMPLETION (FIFO not empty), 1 FAULT, 2 RING_HALT,
                                    3 SUBMIT_OVERFLOW
@@ -590,7 +598,7 @@ Offset    Name              Access Fields
 0x0C0     FAULT_COUNT0-15   RW     15:0 count of fault code n at 0x0C0 + 4n, saturating, write clears
 0x100     STAT_GROUPS_LMMSE RO     32-bit count of OK groups detected by LMMSE
 0x104     STAT_GROUPS_KBEST RO     32-bit count of OK groups detected by K-best
-0x108     STAT_RES          RO     32-bit count of REs whose LLRs left the block
+0x108     STAT_RES          RO     32-bit count of REs of every group whose status left the block
 0x10C     STAT_JOBS         RO     32-bit count of completion records pushed
 0x110     STAT_CLEAR        WO     write 1 clears the four statistics counters
 0x200     THRESHOLD         RW     bank b, modulation m, bucket u: byte at 0x200 + 0x20 b + 8 m + u
@@ -604,7 +612,9 @@ Offset    Name              Access Fields
 0x414     RING_CTRL         RW     CPE: 0 HALTED (write 1 to clear), 1 BUSY (RO)
 ========= ================= ====== ================================================================
 
-The CPE ring registers read zero and return ``pslverr`` in the handset.
+The CPE ring registers read zero and return ``pslverr`` in the handset. The THRESHOLD and
+LABEL words of modulation 3 are unmapped (0x218 to 0x21F, 0x238 to 0x23F, 0x318, 0x31C,
+0x338 and 0x33C) and return ``pslverr``.
 
 Register details
 ~~~~~~~~~~~~~~~~
@@ -633,7 +643,10 @@ cycle of the clear is captured. Every fault increments its counter, and a counte
 in the cycle of an increment reads zero afterwards.
 
 IRQ_STATUS.FAULT is set by every fault and IRQ_STATUS.SUBMIT_OVERFLOW by a refused submit.
-When a cause is set and cleared in the same cycle it stays set. ``irq`` is high when any
+When a cause is set and cleared in the same cycle it stays set. STATUS.SUBMIT_OVERFLOW and
+IRQ_STATUS.SUBMIT_OVERFLOW are separate bits, and so are FAULT_CAPTURE.VALID and
+IRQ_STATUS.FAULT. Each is cleared only through its own register (STATUS, IRQ_CLEAR or
+FAULT_CAPTURE). ``irq`` is high when any
 bit of IRQ_STATUS is set together with the same bit of IRQ_ENABLE. It is registered, so it
 follows IRQ_STATUS and IRQ_ENABLE one cycle later, and it is low from the first cycle of
 reset.
@@ -651,7 +664,8 @@ A bit-label entry describes one modulation. The axis-label word holds one nibble
 level, level 0 (most negative) in bits 3:0, whose low bits give that level's axis bits
 (bit 0 is axis bit 0). The bit-map word holds one nibble per symbol bit b, in bits
 4b+3 to 4b: bit 2 is the axis (0 real, 1 imaginary) and bits 1:0 the axis bit index. Only
-the first PAM-levels nibbles and the first Q nibbles are used. Firmware must load axis
+the first PAM-levels nibbles and the first Q nibbles are used. Bits 31:24 of the bit-map
+word read zero, and the axis-label word keeps all 32 bits. Firmware must load axis
 labels that give every axis bit both values, and a bit map that names axis bits below Q/2.
 Other tables give bounded LLRs whose values are not specified.
 
