@@ -220,13 +220,13 @@ microarchitecture document), except in the QRD tree level row.
        SYNTH_PARAMS="DEPTH 32 WIDTH 579" SYNTH_NAME=pmd_qrd_rows SYNTH_FILES="rtl/pmd_pkg.sv
        rtl/pmd_ram_1r1w_tile.sv rtl/pmd_ram_1r1w.sv syn/pmd_ram_1r1w_syn.sv"``
    * - K-best sorter engine of the last search level (handset)
-     - 22,691 (23,187 placed)
+     - 22,690 (23,320 placed)
      - 0, no unrouted net
-     - +607.3 / +1,512.8 ps
-     - +60.8 / +29.3 ps
-     - Flow, RTL before the sorter numbered loaded parents by its count alone
-     - 2 h 26 min (detailed routing 1 h 47 min), 8.9 GB, three flow threads
-     - ``make pnr SYNTH_TOP=pmd_kbest_sorter_syn CORE_UTILIZATION=30
+     - +738.7 / +1,526.8 ps
+     - +57.7 / +26.5 ps
+     - Map
+     - 40 min (detailed routing 29 min), 8.3 GB, three flow threads
+     - ``make pnr FLOW_CORES=3 SYNTH_TOP=pmd_kbest_sorter_syn CORE_UTILIZATION=30
        SYNTH_FILES="rtl/pmd_pkg.sv rtl/pmd_kbest_sorter.sv syn/pmd_kbest_sorter_syn.sv"``
    * - K-best expander of the last search level (handset)
      - 30,011 (30,722 placed)

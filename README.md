@@ -171,8 +171,7 @@ The test suite passes with these items open. Each has its reason.
    clock gate, a QRD tree level of each build and the QRD row store, the K-best expander
    of each build, sorter engine and row store (also behind the clock gate), the R
    inversion's back substitution, filter and scale, and ingest's packet reader with the RE
-   buffer and its normalizer, both at the CPE's size. The layout of the sorter engine is of
-   the RTL before the sorter numbered loaded parents by its count alone. Two paths at the CPE's
+   buffer and its normalizer, both at the CPE's size. Two paths at the CPE's
    size are laid out at reduced sizes only, because their whole wrappers (71,769 and 67,785
    cells) are larger than any layout that has fit in this machine's 24 GB. The QRD output
    path, from the row-store macros through the permutation select into the selector's
