@@ -158,7 +158,7 @@ module pmd_dma_read_checker #(
 
   // An abort flush ends only with the begun packet sent whole and nothing left to arrive
   always @(posedge clk) begin
-    cut_before <= cut;
+    cut_before <= rst_n && cut;
   end
 
   assign flush_end_ok = !(cut_before && !cut) ||

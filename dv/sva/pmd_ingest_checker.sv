@@ -101,7 +101,9 @@ module pmd_ingest_checker #(
   default clocking @(posedge clk);
   endclocking
 
-  // Skip time 0, where random initial values can show a clock edge before reset is driven
+  // Skip time 0, where random initial values can show a clock edge before reset is driven.
+  // A look-back that can reach a reset edge takes rst_n as well. The values sampled there
+  // are those from before the reset, and the disable does not cover the cycle after it.
   default disable iff (!rst_n || $time == 0);
 
   // No transfer is accepted in reset where the streams are the block's ports. In the
@@ -210,7 +212,7 @@ module pmd_ingest_checker #(
     else $error("RE beat kept during the abort flush");
 
     a_cut_after_flush :
-    assert property (done_valid && done_cut |-> !$past(flush_busy))
+    assert property ($past(rst_n) && done_valid && done_cut |-> !$past(flush_busy))
     else $error("aborted job ended while the DMA was still flushing");
   end
 

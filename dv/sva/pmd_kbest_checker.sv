@@ -44,6 +44,8 @@ module pmd_kbest_checker
   default clocking @(posedge clk);
   endclocking
 
+  // A look-back that can reach a reset edge takes rst_n as well. The values sampled there
+  // are those from before the reset, and the disable does not cover the cycle after it.
   default disable iff (!rst_n);
 
   always_comb begin
@@ -129,7 +131,7 @@ module pmd_kbest_checker
   else $error("look-ahead context %0d, header context %0d", $past(next_ctx), out_ctx);
 
   header_announced :
-  assert property (out_hdr_valid |-> $past(next_hdr_valid))
+  assert property (out_hdr_valid |-> $past(rst_n && next_hdr_valid))
   else $error("header without look-ahead");
 
   // The header queue holds every RE inside the level

@@ -79,6 +79,8 @@ module pmd_kbest_gate_checker #(
   default clocking @(posedge clk);
   endclocking
 
+  // A look-back that can reach a reset edge takes rst_n as well. The values sampled there
+  // are those from before the reset, and the disable does not cover the cycle after it.
   default disable iff (!rst_n);
 
   // Reset and the force bit hold the gate open
@@ -129,7 +131,7 @@ module pmd_kbest_gate_checker #(
 
   // Close in the cycle after the last LLR beat, parameter or information broadcast
   a_close_after_last :
-  assert property ($fell(enable) |-> $past(llr_valid || group_param || info_valid))
+  assert property ($past(rst_n) && $fell(enable) |-> $past(llr_valid || group_param || info_valid))
   else $error("gate closed without a last beat in the cycle before");
 
   // Every count announcement is matched
@@ -142,9 +144,9 @@ module pmd_kbest_gate_checker #(
   else $error("K-best parameter broadcast without a K-best group taken by the R inversion");
 
   c_gate_closes :
-  cover property ($fell(enable));
+  cover property ($past(rst_n) && $fell(enable));
 
   c_re_after_idle :
-  cover property (re_issue && !$past(enable));
+  cover property (re_issue && $past(rst_n && !enable));
 
 endmodule

@@ -31,6 +31,8 @@ module pmd_kbest_sorter_checker
   default clocking @(posedge clk);
   endclocking
 
+  // A look-back that can reach a reset edge takes rst_n as well. The values sampled there
+  // are those from before the reset, and the disable does not cover the cycle after it.
   default disable iff (!rst_n);
 
   assign taken = popping && K_W'(count) < survivors;
@@ -58,7 +60,7 @@ module pmd_kbest_sorter_checker
 
   // Survivors leave in strictly ascending key order, keys being unique
   survivors_ascending :
-  assert property (taken && count != '0 |-> key > $past(key))
+  assert property ($past(rst_n) && taken && count != '0 |-> key > $past(key))
   else $error("survivor %0d out of key order", count);
 
   // Cover a sorted and a skipped level

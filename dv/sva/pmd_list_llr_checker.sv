@@ -49,6 +49,8 @@ module pmd_list_llr_checker
   default clocking @(posedge clk);
   endclocking
 
+  // A look-back that can reach a reset edge takes rst_n as well. The values sampled there
+  // are those from before the reset, and the disable does not cover the cycle after it.
   default disable iff (!rst_n);
 
   // Label each candidate's bits from its path
@@ -152,7 +154,7 @@ module pmd_list_llr_checker
   else $error("look-ahead context %0d, header context %0d", $past(next_ctx), hdr_ctx);
 
   header_announced :
-  assert property (hdr_valid |-> $past(next_hdr_valid))
+  assert property (hdr_valid |-> $past(rst_n && next_hdr_valid))
   else $error("header without look-ahead");
 
   // Cover a missing hypothesis

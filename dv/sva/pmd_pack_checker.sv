@@ -177,6 +177,8 @@ module pmd_pack_checker
   default clocking @(posedge clk);
   endclocking
 
+  // A look-back that can reach a reset edge takes rst_n as well. The values sampled there
+  // are those from before the reset, and the disable does not cover the cycle after it.
   default disable iff (!rst_n);
 
   // Stream master rules
@@ -220,7 +222,7 @@ module pmd_pack_checker
     else $error("sideband changed inside a group");
 
     a_status_slot :
-    assert property (status_valid |-> status_slot == $past(llr_tuser.slot))
+    assert property ($past(rst_n) && status_valid |-> status_slot == $past(llr_tuser.slot))
     else
       $error(
           "status pulse for slot %0d after a beat of slot %0d", status_slot, $past(llr_tuser.slot)
@@ -264,11 +266,11 @@ module pmd_pack_checker
   else $error("status beat with code %0d carries flags or counts", llr_tdata[3:0]);
 
   a_status_after_beat :
-  assert property (status_valid |-> $past(llr_tvalid && llr_tready && llr_tuser.status))
+  assert property (status_valid |-> $past(rst_n && llr_tvalid && llr_tready && llr_tuser.status))
   else $error("status pulse without a status beat");
 
   a_rob_free_after_read :
-  assert property (rob_free == $past(rob_read))
+  assert property (rob_free == $past(rst_n && rob_read))
   else $error("reorder buffer credit does not follow a drained entry");
 
   // Contexts allocated in order, never while held
@@ -321,7 +323,7 @@ module pmd_pack_checker
 
   // Macro read enables from a flop, and no read before the last one is taken
   a_read_registered :
-  assert property (rob_read == $past(read_decision))
+  assert property (rob_read == $past(rst_n && read_decision))
   else $error("reorder buffer read without a registered decision");
 
   a_read_spacing :
@@ -385,7 +387,7 @@ module pmd_pack_checker
   cover property (llr_tvalid && !llr_tready);
 
   c_both_detectors_write :
-  cover property (write_grant[1] && $past(rob_write && !write_grant[1]));
+  cover property (write_grant[1] && $past(rst_n && rob_write && !write_grant[1]));
 
   c_malformed_status :
   cover property (status_valid && status_code == GRP_MALFORMED);

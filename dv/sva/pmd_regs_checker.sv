@@ -41,6 +41,8 @@ module pmd_regs_checker
   default clocking @(posedge clk);
   endclocking
 
+  // A look-back that can reach a reset edge takes rst_n as well. The values sampled there
+  // are those from before the reset, and the disable does not cover the cycle after it.
   default disable iff (!running);
 
   // Check only once a reset has been seen, since flops start random in simulation
@@ -81,7 +83,7 @@ module pmd_regs_checker
   a_ring_submit_alone :
   assert property (ring_submit |-> ring_submit_valid && submit_accept && !apb_submit &&
       !abort_valid && !$past(
-      abort_valid
+      rst_n && abort_valid
   ))
   else $error("ring descriptor entered beside an APB command or without a free slot");
 
