@@ -24,6 +24,9 @@ GATE_LEVEL = os.environ.get("PMD_GATE") == "1"
 APB_PORTS = ("psel", "penable", "pwrite", "paddr", "pwdata", "pstrb", "pprot", "prdata", "pready", "pslverr")
 TESTBENCH_PORTS = ("clk", "rst_n", *APB_PORTS, "irq")
 
+# Outputs that the interface specification holds low while rst_n is low
+RESET_LOW_PORTS = ("pready", "ch_tready", "re_tready", "llr_tvalid", "irq")
+
 
 def cycle_now():
     return int(get_sim_time("ns")) // PERIOD_NS
@@ -561,6 +564,54 @@ class TopEnv:
         if self.ports is not None:
             self.ports.clear()
             self.ports.frame_base = 0
+
+    async def pulse_reset(self, at, address=pk.ID):
+        """Hold rst_n low in cycle at alone, with the setup phase of a read of address in
+        that cycle, and flush the stimulus and expectations as reset does. Returns the
+        outputs seen in the reset cycle, the frames received before it, and (cycle,
+        pready, prdata, pslverr) of the read, whose access phase is the first cycle after
+        reset."""
+        dut = self.dut
+        assert self.apb.idle, "APB master busy"
+        await FallingEdge(dut.clk)
+        assert at >= cycle_now(), f"reset for cycle {at} asked in cycle {cycle_now()}"
+        while cycle_now() < at:
+            await FallingEdge(dut.clk)
+
+        # Reset cycle with the read's setup phase
+        dut.rst_n.value = 0
+        dut.paddr.value = address
+        dut.pwrite.value = 0
+        dut.pwdata.value = 0
+        dut.pstrb.value = 0
+        dut.pprot.value = 0
+        dut.psel.value = 1
+        dut.penable.value = 0
+        for source in self.sources.values():
+            source.clear()
+        await ReadOnly()
+        frames = len(self.received)
+        in_reset = {name: int(getattr(dut, name).value) for name in RESET_LOW_PORTS}
+
+        # Access phase in the first cycle after reset
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+        dut.penable.value = 1
+        await ReadOnly()
+        read = (cycle_now(), *(int(getattr(dut, name).value) for name in ("pready", "prdata", "pslverr")))
+        await FallingEdge(dut.clk)
+        dut.psel.value = 0
+        dut.penable.value = 0
+
+        # Forget the expectations of the traffic that the reset cut
+        self.model.reset()
+        self.received = []
+        self.compared = 0
+        self.frame_times = []
+        if self.ports is not None:
+            self.ports.clear()
+            self.ports.frame_base = 0
+        return in_reset, frames, read
 
     async def run(self, body, cycles):
         """Await body under a cycle watchdog; running past it fails the test, and so does

@@ -1718,6 +1718,143 @@ async def reset_mid_traffic(dut):
     await env.run(body(), 40000)
 
 
+# One-cycle resets over a job
+
+RESET_COARSE_STEP = 19
+RESET_DRAIN_STEP = 3
+RESET_DRAIN_MOMENTS = 4
+RESET_RECORD_CYCLES = 5
+RESET_STEP_CYCLES = 8000
+RESET_IRQ_ENABLE = pk.IRQ_COMPLETION | pk.IRQ_FAULT
+RESET_ABORT_ID = 99
+RESET_CLEARED = (
+    (pk.STATUS, "STATUS"),
+    (pk.IRQ_ENABLE, "IRQ_ENABLE"),
+    (pk.IRQ_STATUS, "IRQ_STATUS"),
+    (pk.JOB_WORD, "JOB_WORD0"),
+    (pk.ABORT_STATUS, "ABORT_STATUS"),
+    (pk.COMPLETION_LEVEL, "COMPLETION_LEVEL"),
+    (pk.FAULT_CAPTURE, "FAULT_CAPTURE"),
+    (pk.STAT_RES, "STAT_RES"),
+    (pk.STAT_JOBS, "STAT_JOBS"),
+)
+
+
+async def submit_cycle(env, job):
+    """Stage and submit a descriptor, and return the cycle of the JOB_SUBMIT access."""
+    image = job.words()
+    for index in range(4):
+        await env.write(pk.JOB_WORD + 4 * index, image[index])
+    refused = env.model.submit(image)
+    cycle, _, error = await env.apb_cycles.access(pk.JOB_SUBMIT, 1)
+    assert error == int(refused), f"JOB_SUBMIT returned PSLVERR {error}, expected {int(refused)}"
+    return cycle
+
+
+async def reset_moments(env, make_job):
+    """Run one job without a reset and return the sweep's reset moments, in cycles after
+    its submit, with each group's span on the LLR stream. The moments are spaced
+    RESET_COARSE_STEP apart up to the last status beat, RESET_DRAIN_STEP apart while a
+    group leaves, and one apart until the completion record is due."""
+    job = make_job(env)
+    groups = draw_job(env.rng, job)
+    submitted = await submit_cycle(env, job)
+    env.send_job(job, groups)
+    await env.drain()
+    await env.check_registers()
+    windows = [(start - submitted, end - submitted) for start, end in env.frame_times[-job.group_count :]]
+    assert len(windows) == job.group_count, f"{len(windows)} frames of {job.group_count} groups"
+
+    # Start two cycles on, because the submit holds the bus until then
+    last = windows[-1][1]
+    moments = set(range(2, last, RESET_COARSE_STEP)) | set(range(last, last + RESET_RECORD_CYCLES + 1))
+    for start, end in windows:
+        moments |= set(range(start, end + 1, RESET_DRAIN_STEP))
+    return sorted(moments), windows
+
+
+async def reset_step(env, make_job, delay):
+    """Reset the block for one cycle, delay cycles after a job's submit, with a read of ID
+    across the reset. Then check the registers and a clean job. Returns the frames that
+    left before the reset."""
+    dut = env.dut
+    await env.write(pk.IRQ_ENABLE, RESET_IRQ_ENABLE)
+
+    # Set ABORT_STATUS with an abort of an ID in no slot, so that the reset has it to clear
+    await env.abort(RESET_ABORT_ID)
+
+    # Submit the job and cut it
+    job = make_job(env)
+    groups = draw_job(env.rng, job)
+    submitted = await submit_cycle(env, job)
+    env.send_job(job, groups)
+    earlier = len(env.received)
+    at = submitted + delay
+    env.log.info("job %d submitted in cycle %d, reset in cycle %d", job.job_id, submitted, at)
+    in_reset, frames, (cycle, ready, data, error) = await env.pulse_reset(at)
+
+    # Check the ports in the reset cycle and the read in the cycle after it
+    assert not any(in_reset.values()), f"reset in cycle {at}: outputs {in_reset}"
+    assert cycle == at + 1, f"ID read in cycle {cycle}, reset in cycle {at}"
+    assert ready, f"APB read in cycle {cycle}, the first after reset, waited"
+    assert (data, error) == (pk.ID_VALUE, 0), f"ID reads {data:#x} with PSLVERR {error} in the first cycle after reset"
+    env.check_scoreboard()
+
+    # Check what reset clears and what it keeps
+    for address, name in RESET_CLEARED:
+        value = await env.read(address)
+        assert value == 0, f"{name} reads {value:#x} after a reset {delay} cycles after the submit"
+    axis_word, map_word = env.model.labels[(job.bank, job.modulation)]
+    label = (await env.read(pk.label_address(job.bank, job.modulation)),
+             await env.read(pk.label_address(job.bank, job.modulation) + 4))  # fmt: skip
+    assert label == (axis_word, map_word), f"bit labels read {label}, loaded {(axis_word, map_word)}"
+    assert not int(dut.irq.value), "irq high after reset"
+
+    # Reload the interrupt enables and run a clean job
+    await env.write(pk.IRQ_ENABLE, RESET_IRQ_ENABLE)
+    await env.start_job(make_job(env))
+    await env.wait_frames()
+    await env.wait_records(1)
+    await env.cycles(2)
+    assert int(dut.irq.value), "irq low with a completion record waiting and its cause enabled"
+    await env.drain()
+    await env.check_registers()
+    return frames - earlier
+
+
+async def one_cycle_reset_sweep(dut, make_job):
+    labels = {(0, 1): random_labels(np.random.default_rng(seed_of(dut)), fixed.BITS[1])}
+    env = await start(dut, labels=labels)
+    moments, windows = await env.run(reset_moments(env, make_job), RESET_STEP_CYCLES)
+    in_drains = [sum(start <= moment <= end for moment in moments) for start, end in windows]
+    dut._log.info(
+        "groups leave %s cycles after the submit; %d reset moments, %s of them while a group leaves",
+        windows, len(moments), in_drains,
+    )  # fmt: skip
+    assert min(in_drains) >= RESET_DRAIN_MOMENTS, f"only {in_drains} moments while the groups leave"
+
+    for number, delay in enumerate(moments):
+        frames = await env.run(reset_step(env, make_job, delay), delay + RESET_STEP_CYCLES)
+        dut._log.info(
+            "step %d of %d: reset %d cycles after the submit with %d frames out, ID read, clean job bit-exact",
+            number + 1, len(moments), delay, frames,
+        )  # fmt: skip
+
+
+@cocotb.test()
+async def one_cycle_reset_kbest(dut):
+    await one_cycle_reset_sweep(
+        dut, lambda env: descriptor(env, modulation=1, det_mode=FORCE_KBEST, k=8, group_rbs=1, group_count=2)
+    )
+
+
+@cocotb.test()
+async def one_cycle_reset_lmmse(dut):
+    await one_cycle_reset_sweep(
+        dut, lambda env: descriptor(env, modulation=1, det_mode=FORCE_LMMSE, group_rbs=1, group_count=2)
+    )
+
+
 # Submit with every slot taken
 
 
@@ -2046,6 +2183,8 @@ CASES = {
     "fault_capture_abort": None,
     "fault_capture_rank_deficient_worst": None,
     "reset_mid_traffic": None,
+    "one_cycle_reset_kbest": None,
+    "one_cycle_reset_lmmse": None,
     "submit_overflow": None,
     "throughput_64qam": None,
     "throughput_qpsk": None,
