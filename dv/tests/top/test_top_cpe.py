@@ -2482,6 +2482,246 @@ async def reset_mid_traffic(dut):
     await env.run(body(), 60000)
 
 
+# One-cycle reset
+
+# Resets on an even grid over the job's life, and aimed at each hazard seen in it
+GATE_CHECKER = "u_top.u_core.u_kbest_gate_checker"
+ONE_CYCLE_GRID = 16
+ONE_CYCLE_AIMED = 4
+ONE_CYCLE_HITS = 3
+ONE_CYCLE_STEP_CYCLES = 12000
+ONE_CYCLE_SHAPE = {"layers": 8, "modulation": 2, "k": 8, "group_rbs": cpe.MIN_RBS, "group_count": 2}
+ONE_CYCLE_CLEARED = (pk.CTRL, pk.STATUS, pk.IRQ_ENABLE, pk.IRQ_STATUS, pk.COMPLETION_LEVEL, pk.FAULT_CAPTURE,
+                     pk.STAT_JOBS, pk.STAT_RES, pk.RING_SIZE, pk.RING_HEAD, pk.RING_TAIL)  # fmt: skip
+RESET_LOW = ("arvalid", "awvalid", "wvalid", "rready", "bready")
+
+
+class HazardProbe:
+    """Cycles of a job's life in which a one-cycle reset meets something in flight: group or
+    descriptor read bursts (read) and write bursts (write) waiting for their data or
+    response at the ports, a group taken by the R inversion for K-best and not yet given its
+    parameters, with the K-best clock gate open (gate), and a reorder buffer read of the
+    packer or its registered decision (drain). The last two are read from the bound
+    checkers."""
+
+    def __init__(self, env):
+        self.dut = env.dut
+        self.monitor = env.monitor
+        self.pack = inside(env.dut, PACK_CHECKER)
+        self.gate = inside(env.dut, GATE_CHECKER)
+        self.events = {"read": set(), "write": set(), "gate": set(), "drain": set()}
+        cocotb.start_soon(self._run())
+
+    def clear(self):
+        for cycles in self.events.values():
+            cycles.clear()
+
+    async def _run(self):
+        monitor, pack, gate = self.monitor, self.pack, self.gate
+        while True:
+            await FallingEdge(self.dut.clk)
+            await ReadOnly()
+            cycle = cycle_now()
+            if monitor.reads_in_flight or monitor.ring_reads_in_flight:
+                self.events["read"].add(cycle)
+            if monitor.writes_waiting:
+                self.events["write"].add(cycle)
+            if int(gate.enable.value) and int(gate.groups.value):
+                self.events["gate"].add(cycle)
+            if int(pack.rob_read.value) or int(pack.read_decision.value):
+                self.events["drain"].add(cycle)
+
+    def kinds_at(self, cycle):
+        return [kind for kind, cycles in self.events.items() if cycle in cycles]
+
+    def after(self, kind, start):
+        return sorted(cycle - start for cycle in self.events[kind])
+
+
+def reset_moments(span, hazards):
+    """Cycles after the submit for the resets: an even grid from the first cycle to the
+    last status block response, and a few cycles spread over each hazard's cycles."""
+    grid = {1 + round(index * (span - 1) / (ONE_CYCLE_GRID - 1)) for index in range(ONE_CYCLE_GRID)}
+    aimed = set()
+    for cycles in hazards.values():
+        assert cycles, "a hazard of the sweep is never seen in the job run whole"
+        picks = min(ONE_CYCLE_AIMED, len(cycles))
+        aimed.update(cycles[round(index * (len(cycles) - 1) / max(picks - 1, 1))] for index in range(picks))
+    return sorted(grid | aimed)
+
+
+async def submit_placed(env, job, via):
+    """Put the job's buffers from the buffer base up, so that every run of one shape has the
+    same bursts, submit it over APB or the ring, and return the cycle after the submit."""
+    env.place(job, draw_groups(env.rng, job), near_page_end=False)
+    if via == "ring":
+        await env.ring_push(job)
+    else:
+        await env.submit(job)
+    return cycle_now()
+
+
+async def forget_traffic(env):
+    """Settle a reset and forget every job, line, request and error."""
+    # Wait for the answers to requests made before the reset, because the block cannot tell
+    # them from the next job's
+    for _ in range(RESTART_WAIT // 8):
+        if env.slave.idle():
+            break
+        await env.cycles(8)
+    assert env.slave.idle(), f"memory still answering {RESTART_WAIT} cycles after the reset"
+    errors = env.errors + env.violations + env.monitor.errors + env.slave.errors
+    assert not errors, f"{len(errors)} port or scoreboard errors, first: {errors[:3]}"
+
+    # Clear memory and every record of the ports
+    for lines in (env.memory.lines, env.model.memory.lines):
+        lines.clear()
+    monitor = env.monitor
+    for record in (monitor.reads, monitor.reads_done, monitor.writes, monitor.responses, monitor.watched):
+        record.clear()
+    env.slave.written.clear()
+    monitor.status_order.reset()
+    env.forget_status_blocks()
+    env.next_address = BUFFER_BASE
+    env.read_regions = []
+
+
+async def reset_one_cycle(env, apb, cycle):
+    """Drive rst_n low in the given cycle alone, with the setup phase of an ID read in it,
+    and check the ports in that cycle and in the read's access phase, the first cycle after
+    it. Returns the group read and write bursts in flight at the reset."""
+    dut, monitor = env.dut, env.monitor
+    seen = {}
+
+    async def pulse():
+        await FallingEdge(dut.clk)
+        while cycle_now() < cycle:
+            await FallingEdge(dut.clk)
+        assert cycle_now() == cycle, f"reset asked for cycle {cycle} in cycle {cycle_now()}"
+
+        # Sample the ports in the reset cycle
+        dut.rst_n.value = 0
+        await ReadOnly()
+        seen["flight"] = len(monitor.reads_in_flight), len(monitor.writes_waiting)
+        seen["reset"] = {name: int(getattr(dut, name).value) for name in ("pready", "irq")}
+        seen["reset"].update({name: monitor.value(name) for name in RESET_LOW})
+
+        # Let the memory drop the write bursts that the reset cut
+        await RisingEdge(dut.clk)
+        env.slave.reset()
+        await FallingEdge(dut.clk)
+
+        # Release the reset and sample the ports in the first cycle after it
+        dut.rst_n.value = 1
+        await ReadOnly()
+        seen["after"] = monitor.value("rready"), monitor.value("bready")
+
+    task = cocotb.start_soon(pulse())
+    access, data, error = await apb.access(pk.ID, at=cycle + 1)
+    await task
+    env.model.reset()
+
+    # Check the reset cycle and the read
+    high = {name: value for name, value in seen["reset"].items() if value}
+    assert not high, f"high in the reset cycle {cycle}: {high}"
+    assert access == cycle + 1, f"ID read completed in cycle {access}, reset in cycle {cycle}"
+    assert (data, error) == (pk.ID_VALUE, 0), f"ID read in the first cycle after reset gave {data:#x}, pslverr {error}"
+    assert seen["after"] == (1, 1), f"rready, bready {seen['after']} in the first cycle after reset"
+    return seen["flight"]
+
+
+async def load_cleared(env, via):
+    """Check the registers that reset clears, then load those that the jobs need."""
+    for address in ONE_CYCLE_CLEARED:
+        value = await env.read(address)
+        assert value == 0, f"register {address:#05x} reads {value:#x} after reset"
+
+    # Enable the completion interrupt and the ring. The tables keep their contents.
+    await env.write(pk.IRQ_ENABLE, pk.IRQ_COMPLETION)
+    if via == "ring":
+        await env.ring_setup(4)
+
+
+async def check_clean_job(env, job, via):
+    """Wait for the job's record with the completion interrupt, then compare memory,
+    records and registers with the model."""
+    await env.wait_records(1)
+    await env.cycles(2)
+    assert int(env.dut.irq.value) == 1, f"irq low with the record of job {job.job_id} waiting"
+
+    # Compare memory, records and registers
+    await env.drain()
+    await env.check_registers()
+    if via == "ring":
+        head = await env.read(pk.RING_HEAD)
+        assert head == env.model.ring["head"], f"RING_HEAD {head}, expected {env.model.ring['head']}"
+
+
+async def one_cycle_reset_sweep(dut, det_mode, via, hazards):
+    env = await start(dut)
+    probe = HazardProbe(env)
+    apb = ApbCycles(env.dut, env.apb)
+    shape = dict(ONE_CYCLE_SHAPE, det_mode=det_mode)
+    moments_most = ONE_CYCLE_GRID + ONE_CYCLE_AIMED * len(hazards)
+
+    async def body():
+        # Run the job whole once to find its span and hazards
+        await load_cleared(env, via)
+        job = descriptor(env, **shape)
+        probe.clear()
+        start_cycle = await submit_placed(env, job, via)
+        await env.wait_records(1)
+        span = env.monitor.status_time(cpe.status_address(job, job.group_count - 1)) - start_cycle
+        found = {kind: probe.after(kind, start_cycle) for kind in hazards}
+        await check_clean_job(env, job, via)
+        moments = reset_moments(span, found)
+        spans = [f"{kind} in {len(cycles)} cycles from {cycles[0]} to {cycles[-1]}" for kind, cycles in found.items()]
+        dut._log.info(
+            "job of %d groups, last status block response %d cycles after the submit, %s; %d reset moments",
+            job.group_count, span, ", ".join(spans), len(moments),
+        )  # fmt: skip
+
+        hits = dict.fromkeys(hazards, 0)
+        for moment in moments:
+            # Submit a fresh job and reset once in the chosen cycle
+            await forget_traffic(env)
+            job = descriptor(env, **shape)
+            start_cycle = await submit_placed(env, job, via)
+            probe.clear()
+            reads, writes = await reset_one_cycle(env, apb, start_cycle + moment)
+            landed = [kind for kind in probe.kinds_at(start_cycle + moment) if kind in hazards]
+            for kind in landed:
+                hits[kind] += 1
+
+            # Settle the reset, then run a clean job
+            await forget_traffic(env)
+            await load_cleared(env, via)
+            clean = descriptor(env, **shape)
+            await submit_placed(env, clean, via)
+            await check_clean_job(env, clean, via)
+            dut._log.info(
+                "reset %d cycles after the submit, %d read and %d write bursts in flight%s: job %d after it bit-exact",
+                moment, reads, writes, "".join(f", {kind}" for kind in landed), clean.job_id,
+            )  # fmt: skip
+
+        # Check that the sweep met every hazard several times
+        dut._log.info("resets on hazards: %s", ", ".join(f"{kind} {count}" for kind, count in hits.items()))
+        short = {kind: count for kind, count in hits.items() if count < ONE_CYCLE_HITS}
+        assert not short, f"resets on hazards {short}, fewer than {ONE_CYCLE_HITS}"
+
+    await env.run(body(), (moments_most + 1) * ONE_CYCLE_STEP_CYCLES)
+
+
+@cocotb.test()
+async def one_cycle_reset_kbest(dut):
+    await one_cycle_reset_sweep(dut, FORCE_KBEST, "ring", ("read", "gate", "drain", "write"))
+
+
+@cocotb.test()
+async def one_cycle_reset_lmmse(dut):
+    await one_cycle_reset_sweep(dut, FORCE_LMMSE, "apb", ("read", "drain", "write"))
+
+
 # Throughput
 
 
@@ -2701,6 +2941,8 @@ CASES = {
     "ring_duplicate_popped": None,
     "halted_clear_meets_fetch_error": None,
     "reset_mid_traffic": None,
+    "one_cycle_reset_kbest": None,
+    "one_cycle_reset_lmmse": None,
     "throughput_lmmse": None,
     "throughput_kbest8": None,
     "throughput_kbest16": None,
