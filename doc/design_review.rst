@@ -679,3 +679,57 @@ are gaps in the CPE top-level cases and were fixed in the testbench.
        threshold from the DMA's own signals.
      - ``test_top_cpe[re_room_threshold_in_flight]``. Deliberate test bug on a scratch
        copy: with a spare of 0 ``a_re_payload_room`` fails it (HR1)
+
+Reset length, known-issue marks and capture start
+-------------------------------------------------
+
+A code review of the release found the items below. The first was a fault in the bound
+checkers, which are part of the delivered RTL, and was fixed there and covered by new
+tests. The second was a hole in the test harness. The third was a bound in the interface
+specification that the block cannot meet for any design, and the specification was
+corrected.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - RL1
+     - Handset, K-best job of two 1-RB groups at full rate, ``rst_n`` low for exactly one
+       cycle 515 cycles after the submit: ``a_close_after_last`` of
+       ``pmd_kbest_gate_checker`` fails in the first cycle after reset. An LMMSE job reset
+       for one cycle while the packer drains a group fails ``a_read_registered`` or
+       ``a_rob_free_after_read`` of ``pmd_pack_checker``, in both builds. The default
+       disable covers the reset cycle, but a look-back from the next cycle reads the values
+       sampled before the reset. Resets of two cycles or more hid it.
+     - medium
+     - Every look-back in the checkers that can reach a reset edge takes ``rst_n`` as well,
+       and the checkers' own history flops load ``rst_n`` with what they record. The RTL is
+       unchanged.
+     - ``test_top_hs[one_cycle_reset_kbest]``, ``[one_cycle_reset_lmmse]``,
+       ``test_top_cpe[one_cycle_reset_kbest]``, ``[one_cycle_reset_lmmse]``. Each failed on
+       the checkers before the fix and passes after it.
+   * - RL2
+     - A known-issue mark became an expected failure of any kind, so a wrong LLR, a lost
+       record, a time-out or a checker failure in a marked case would pass ``make test``.
+     - high
+     - The figure check of a marked case raises ``pmd_sim.KnownShortfall`` as its last
+       step, and the mark expects that type alone, so any other failure of the case fails
+       the run.
+     - ``test_top_cpe[throughput_kbest8_slow_read]`` on scratch copies with planted test
+       faults (commit message)
+   * - RL3
+     - Handset, one 1-RB LMMSE group at 2 layers with a singular channel, the RE packet
+       stopped for 2,200 cycles after its first payload beat: RANK_DEFICIENT is captured
+       2,693 cycles after the channel's last beat. No design can judge a group's data
+       before its whole input is in, so the bound as written, from the faulty input beat,
+       cannot hold for data faults.
+     - medium
+     - The interface specification (Faults) times SIGMA_ZERO, RANK_DEFICIENT, ZERO_LAYER
+       and INPUT_SAT from the last beat of the group's input.
+     - The capture cases of both tops measure from that beat (Capture of a singular channel
+       in the microarchitecture document)

@@ -15,6 +15,13 @@ random initial state (``--x-initial unique`` and ``+verilator+rand+reset+2``), a
 fixed seed per build that ``PMD_SEED`` overrides. Every test has a cycle watchdog, and a
 time-out fails the test.
 
+A case that fails on a listed known issue carries a ``known_issue`` mark with its reason
+and still runs. The check of the figure that the issue names is the case's last step and
+raises ``pmd_sim.KnownShortfall``, and the mark turns only that exception into an expected
+failure. A wrong LLR, a lost record, a time-out, a checker failure or a violation noted by
+the environment fails the run as in any other case, and a marked case that passes is
+reported as XPASS so that its mark can be removed.
+
 The top-level and unit testbenches hold the RTL in reset from time zero until the test
 has driven ``rst_n`` low for a clock edge. A flop that is initialized to 0 at time
 zero and set by the first clock edge with ``rst_n`` low gates the testbench's ``rst_n``
