@@ -217,7 +217,7 @@ def _read_results(results_file, end):
             if kind == "SimFailure":
                 ended.append(case.get("name"))
             elif kind == KnownShortfall.__name__:
-                shortfalls.append(f"{case.get('name')}: {problem.get('message')}")
+                shortfalls.append((case.get("name"), problem.get("message")))
             else:
                 failures.append(case.get("name"))
     return tests, skipped, failures, ended, shortfalls
@@ -320,7 +320,8 @@ def run(
     The build goes to build/sim/<build_name>. Raises when a cocotb test fails,
     when the simulator ends a test or exits with a status other than 0, or when
     no test ran. The message leads with the first of these that applies, and a
-    crash names its signal.
+    crash names its signal. KnownShortfall is raised only when every failure is
+    that of a requested test on its known shortfall.
     """
     parameters = dict(parameters or {})
     build_name = build_name or toplevel
@@ -433,6 +434,17 @@ def run(
         end = _simulator_end(int(status.group(1)))
 
     tests, skipped, failures, ended, shortfalls = _read_results(results_file, end)
+
+    # Count a shortfall of a test not asked for by name as a failure. The runner also
+    # runs every test whose name ends in a requested one, and COCOTB_TEST_FILTER
+    # replaces the list.
+    requested = set()
+    if testcase is not None:
+        requested = set(testcase.split(",") if isinstance(testcase, str) else testcase)
+    for name, message in list(shortfalls):
+        if name not in requested:
+            shortfalls.remove((name, message))
+            failures.append(name)
     print(
         f"pmd_sim: {toplevel}: {tests} cocotb tests, {len(failures) + len(ended) + len(shortfalls)} failed, "
         f"{len(shortfalls)} of them on a known shortfall, {skipped} skipped"
@@ -449,10 +461,13 @@ def run(
     if end is not None:
         raise AssertionError(f"simulation of {toplevel} stopped after its cocotb tests; the simulator {end}")
     # The runner exits with status 1 after a failed test, so a known shortfall comes first
-    if shortfalls:
-        raise KnownShortfall("; ".join(shortfalls))
+    if shortfalls and runner_exit in (None, 1):
+        raise KnownShortfall("; ".join(f"{name}: {message}" for name, message in shortfalls))
     if runner_exit is not None:
-        raise AssertionError(f"the cocotb runner exited with status {runner_exit} after the tests of {toplevel} passed")
+        outcome = "failed only on a known shortfall" if shortfalls else "passed"
+        raise AssertionError(
+            f"the cocotb runner exited with status {runner_exit} after the tests of {toplevel} {outcome}"
+        )
     if tests - skipped == 0:
         raise AssertionError(f"no cocotb test ran in {test_module}")
     return results_file

@@ -50,6 +50,9 @@ RE_INTERVAL = 8
 FAULT_BOUND = 2000
 THROUGHPUT_READ_LATENCY = 64
 THROUGHPUT_READ_LATENCY_MAX = 128
+# Cycles over the target span that the known issue of throughput_kbest8_slow_read covers.
+# A larger excess fails the case.
+KBEST8_SLOW_READ_EXCESS = 1
 CHANNELS_AHEAD = 2
 ABORT_REACTION = 4
 RECORD_WAIT = 4000
@@ -2787,7 +2790,9 @@ class ChannelAheadProbe:
             )
 
 
-async def throughput(dut, det_mode, k, target, read_latency=THROUGHPUT_READ_LATENCY, channels_ahead=False):
+async def throughput(
+    dut, det_mode, k, target, read_latency=THROUGHPUT_READ_LATENCY, channels_ahead=False, known_excess=None
+):
     env = await start(dut, read_latency=read_latency)
     job = descriptor(
         env, layers=8, modulation=2, det_mode=det_mode, k=k, group_rbs=cpe.MIN_RBS, group_count=THROUGHPUT_GROUPS
@@ -2800,7 +2805,8 @@ async def throughput(dut, det_mode, k, target, read_latency=THROUGHPUT_READ_LATE
         await env.wait_records(1)
         ends = [env.monitor.status_time(cpe.status_address(job, index)) for index in range(job.group_count)]
         assert None not in ends, "a status block response was not seen"
-        steady = (ends[-1] - ends[0]) / (job.res * (job.group_count - 1))
+        span = ends[-1] - ends[0]
+        steady = span / (job.res * (job.group_count - 1))
         whole = (ends[-1] - first_input) / (job.res * job.group_count)
         dut._log.info(
             "throughput, mode %d, K %d, 8 layers, 64-QAM, %d groups of %d REs, read latency %d: %.3f cycles per RE "
@@ -2810,9 +2816,13 @@ async def throughput(dut, det_mode, k, target, read_latency=THROUGHPUT_READ_LATE
         await env.drain()
         if probe is not None:
             probe.check(dut._log)
+
         # Check the rate last, because a known issue mark covers this shortfall alone
-        if steady > target:
-            raise pmd_sim.KnownShortfall(f"{steady:.3f} cycles per RE, target {target}")
+        allowed = int(target) * job.res * (job.group_count - 1)
+        if span > allowed:
+            message = f"{steady:.3f} cycles per RE, target {target}, {span} cycles between the responses for {allowed}"
+            assert known_excess is not None and span - allowed <= known_excess, f"{message}, beyond the known issue"
+            raise pmd_sim.KnownShortfall(message)
 
     await env.run(body(), 4 * int(target) * THROUGHPUT_GROUPS * 48 + 20000)
 
@@ -2840,7 +2850,15 @@ async def throughput_lmmse_slow_read(dut):
 
 @cocotb.test()
 async def throughput_kbest8_slow_read(dut):
-    await throughput(dut, FORCE_KBEST, 8, RE_INTERVAL, THROUGHPUT_READ_LATENCY_MAX, channels_ahead=True)
+    await throughput(
+        dut,
+        FORCE_KBEST,
+        8,
+        RE_INTERVAL,
+        THROUGHPUT_READ_LATENCY_MAX,
+        channels_ahead=True,
+        known_excess=KBEST8_SLOW_READ_EXCESS,
+    )
 
 
 # Short case for the netlist
