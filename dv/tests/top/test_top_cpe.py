@@ -14,6 +14,7 @@ from pmd_cpe_env import (
     BUFFER_BASE,
     BURST_BEATS_MAX,
     DESCRIPTOR_BEATS,
+    PAGE,
     READ_ID_RING,
     WRITE_BURSTS_MAX,
     CpeEnv,
@@ -2790,6 +2791,30 @@ class ChannelAheadProbe:
             )
 
 
+def placement(env, job):
+    """Where the job's buffers lie against the 4 KB boundaries that cut its bursts, and
+    the write bursts of its first and last groups."""
+    stride = cpe.group_stride(job)
+    cuts = []
+    for index in range(job.group_count):
+        base = cpe.group_base(job, index)
+        boundary = (base // PAGE + 1) * PAGE
+        if boundary < base + stride:
+            cuts.append(f"{index} at line {(boundary - base) // BEAT_BYTES}")
+
+    def bursts(index):
+        base = cpe.group_base(job, index)
+        return "+".join(str(beats) for _, address, beats in env.monitor.writes if base <= address < base + stride)
+
+    return (
+        f"LLR buffer {job.llr_addr:#x} ({job.llr_addr % PAGE:#x} into its page), group stride {stride} bytes, "
+        f"channel buffer {job.channel_addr:#x} ({job.channel_addr % PAGE:#x}), "
+        f"RE buffer {job.re_addr:#x} ({job.re_addr % PAGE:#x}); 4 KB boundaries in groups "
+        f"{', '.join(cuts) or 'none'}; write bursts of the first group {bursts(0)}, "
+        f"of the last {bursts(job.group_count - 1)} beats"
+    )
+
+
 async def throughput(
     dut, det_mode, k, target, read_latency=THROUGHPUT_READ_LATENCY, channels_ahead=False, known_excess=None
 ):
@@ -2810,9 +2835,10 @@ async def throughput(
         whole = (ends[-1] - first_input) / (job.res * job.group_count)
         dut._log.info(
             "throughput, mode %d, K %d, 8 layers, 64-QAM, %d groups of %d REs, read latency %d: %.3f cycles per RE "
-            "between the first and last status block responses, %.3f from the submit (target %.1f)",
-            det_mode, k, job.group_count, job.res, read_latency, steady, whole, target,
+            "between the first and last status block responses (%d cycles), %.3f from the submit (target %.1f)",
+            det_mode, k, job.group_count, job.res, read_latency, steady, span, whole, target,
         )  # fmt: skip
+        dut._log.info("placement: %s", placement(env, job))
         await env.drain()
         if probe is not None:
             probe.check(dut._log)
