@@ -151,11 +151,11 @@ class Group:
 
 
 class Bench:
-    def __init__(self, dut, lmmse_latency=24, kbest_latency=None, ready="always", interval=None, gaps=True):
+    def __init__(self, dut, lmmse_latency=24, kbest_latency=None, ready="always", interval=None, gaps=True, seed=None):
         self.dut = dut
         self.nt_max = int(os.environ["PMD_NT_MAX"])
         self.dma = os.environ["PMD_DMA"] == "1"
-        self.rng = random.Random(cocotb.RANDOM_SEED)
+        self.rng = random.Random(cocotb.RANDOM_SEED if seed is None else seed)
         self.latency = (lmmse_latency, kbest_latency if kbest_latency is not None else self.rng.randint(60, 200))
         self.ready = ready
         self.interval = interval or self.nt_max
@@ -297,8 +297,9 @@ class Bench:
         getattr(dut, f"{prefix}_llr").value = pack_fields([value for row in llr for value in row], LI_W)
         getattr(dut, f"{prefix}_missing").value = pack_fields([value for row in missing for value in row], 1)
 
-    async def run(self, groups, timeout=400000):
-        """Allocate, parameterize and issue the groups as the upstream units would."""
+    async def run(self, groups, timeout=400000, stop_at=None):
+        """Allocate, parameterize and issue the groups as the upstream units would. With
+        stop_at, return once the inputs of that cycle are driven, and leave the rest."""
         dut = self.dut
         rng = self.rng
         to_allocate = deque(groups)
@@ -381,6 +382,8 @@ class Bench:
                     self.drive_re(source, tag, llr, missing)
 
             dut.llr_tready.value = self.ready_value()
+            if self.cycle == stop_at:
+                return
 
         # Nothing more may come out
         dut.llr_tready.value = 1
@@ -579,6 +582,137 @@ async def reset_in_traffic(dut):
     await bench.run(groups)
     bench.report("after reset")
     assert bench.groups_done == len(groups)
+
+
+# One-cycle resets while an LMMSE group drains
+
+RESET_OFFSETS = (-1, 0, 1, 2)
+DRAIN_GROUPS = 3
+DRAIN_TARGET = 1
+DRAIN_RES = 24
+SETTLE_RESET_CYCLES = 3
+DRIVEN = ("info_valid", "param_valid", "lmmse_valid", "kbest_valid")
+
+
+class DrainTrace:
+    """Drain signals of every cycle of a bench's run, as the coming edge takes them. The
+    names are those that the packer checker binds to."""
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.cycles = {}
+        self.task = cocotb.start_soon(self._record())
+
+    def sample(self):
+        dut = self.bench.dut
+        pack = dut.u_pack
+        return {
+            "decision": int(pack.u_drain.read_decision.value),
+            "read": int(pack.rob_read.value),
+            "ctx": int(pack.drain_ctx.value),
+            "rob_free": int(dut.rob_free.value),
+            "tvalid": int(dut.llr_tvalid.value),
+        }
+
+    async def _record(self):
+        while True:
+            await FallingEdge(self.bench.dut.clk)
+            await ReadOnly()
+            self.cycles[self.bench.cycle] = self.sample()
+
+
+async def settled_bench(dut, seed):
+    """Hold reset for a few cycles and return a new bench, on the same stimulus for a seed."""
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    for name in DRIVEN:
+        getattr(dut, name).value = 0
+    for _ in range(SETTLE_RESET_CYCLES):
+        await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    bench = Bench(dut, lmmse_latency=24, kbest_latency=90, ready="random", seed=seed)
+    bench.monitor_task = cocotb.start_soon(bench.monitor())
+    return bench
+
+
+def drain_groups(bench):
+    return make_groups(bench.rng, bench.nt_max, DRAIN_GROUPS, kbest=False, malformed=False, re_count=DRAIN_RES)
+
+
+@cocotb.test()
+async def one_cycle_reset_in_drain(dut):
+    # Replay one stimulus from a settled reset, and cut it with a one-cycle reset at and
+    # around read decisions of an LMMSE group in the drain. The upstream inputs stay
+    # active in the reset cycle, because those flops change only at its edge.
+    first = Bench(dut)
+    await first.start()
+    first.monitor_task.cancel()
+    drain_seed = cocotb.RANDOM_SEED + 1
+
+    # Run the stimulus once in full and find the target group's read decisions
+    bench = await settled_bench(dut, drain_seed)
+    trace = DrainTrace(bench)
+    groups = drain_groups(bench)
+    await bench.run(groups)
+    trace.task.cancel()
+    bench.monitor_task.cancel()
+    target = groups[DRAIN_TARGET]
+    decisions = [
+        cycle for cycle, seen in sorted(trace.cycles.items()) if seen["decision"] and seen["ctx"] == target.ctx
+    ]
+    assert len(decisions) == DRAIN_RES, f"{len(decisions)} read decisions for the {DRAIN_RES} REs of the group"
+    anchors = (decisions[0], decisions[len(decisions) // 2], decisions[-1])
+    moments = sorted({anchor + offset for anchor in anchors for offset in RESET_OFFSETS})
+    dut._log.info(
+        "group %d drains with read decisions in cycles %s; reset moments %s", target.number, decisions, moments
+    )
+
+    met = {"decision": 0, "read": 0, "rob_free": 0}
+    for step, moment in enumerate(moments):
+        # Replay up to the moment, and check that the replay matches the full run
+        bench = await settled_bench(dut, drain_seed)
+        replay = DrainTrace(bench)
+        await bench.run(drain_groups(bench), stop_at=moment)
+        assert bench.cycle == moment, f"stimulus ended in cycle {bench.cycle}, before the reset in cycle {moment}"
+        dut.rst_n.value = 0
+        await ReadOnly()
+        replay.task.cancel()
+        bench.monitor_task.cancel()
+        for cycle in range(1, moment):
+            assert replay.cycles[cycle] == trace.cycles[cycle], (
+                f"replay for the reset in cycle {moment} differs in cycle {cycle}: "
+                f"{replay.cycles[cycle]}, full run {trace.cycles[cycle]}"
+            )
+        at_edge = replay.sample()
+        for name in met:
+            met[name] += at_edge[name]
+        if not bench.dma:
+            assert not at_edge["tvalid"], f"tvalid high in the reset cycle {moment}"
+
+        # Release reset and run new groups from the first cycle after it
+        after = Bench(dut, ready="random", seed=cocotb.RANDOM_SEED + 2 + step)
+        after.monitor_task = cocotb.start_soon(after.monitor())
+        groups = make_groups(after.rng, after.nt_max, 12)
+        run = cocotb.start_soon(after.run(groups))
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+        await ReadOnly()
+        outputs = {
+            name: int(getattr(dut, name).value) for name in ("llr_tvalid", "status_valid", "ctx_free", "rob_free")
+        }
+        assert not any(outputs.values()), f"first cycle after the reset in cycle {moment}: {outputs}"
+        await run
+        assert after.groups_done == len(groups)
+        assert after.ctx_frees == len(groups)
+        assert after.rob_frees == sum(len(group.res) for group in groups)
+        after.monitor_task.cancel()
+        dut._log.info(
+            "step %d of %d: reset in cycle %d with decision %d, read %d, credit %d at its edge, then %d groups exact",
+            step + 1, len(moments), moment, at_edge["decision"], at_edge["read"], at_edge["rob_free"], len(groups),
+        )  # fmt: skip
+
+    dut._log.info("reset edges that met a read decision %d, a read %d, a credit return %d", *met.values())
+    assert met["decision"] and met["read"], f"the reset edges met {met}"
 
 
 BUILDS = {
