@@ -6,7 +6,7 @@ import os
 import cocotb
 import numpy as np
 import pytest
-from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 from cocotbext.axi import AxiStreamFrame
 
 import pmd_sim
@@ -1638,9 +1638,9 @@ async def rank_sweep(dut):
 # Reset
 
 
-@cocotb.test()
-async def reset_mid_traffic(dut):
+async def reset_in_traffic(dut, reset_cycles):
     env = await start(dut, input_busy=0.2, output_busy=0.6)
+    outputs = ("pready", "ch_tready", "re_tready", "llr_tvalid", "irq")
 
     async def body():
         await env.write(pk.IRQ_ENABLE, pk.IRQ_COMPLETION | pk.IRQ_FAULT)
@@ -1665,33 +1665,46 @@ async def reset_mid_traffic(dut):
         dut.rst_n.value = 0
         for source in env.sources.values():
             source.clear()
-        for cycle in range(6):
+        for cycle in range(reset_cycles):
+            # Drive after the stream models, which clear their buses when rst_n falls
+            await Timer(1, unit="ns")
             dut.psel.value, dut.penable.value, dut.paddr.value, dut.pwrite.value = 1, int(cycle > 0), pk.ID, 0
             dut.ch_tvalid.value, dut.re_tvalid.value, dut.llr_tready.value = 1, 1, 1
+            await ReadOnly()
+            driven = {name: int(getattr(dut, name).value) for name in ("psel", "ch_tvalid", "re_tvalid", "llr_tready")}
+            assert all(driven.values()), f"reset cycle {cycle}: inputs {driven}"
+            seen = {name: int(getattr(dut, name).value) for name in outputs}
+            assert not any(seen.values()), f"reset cycle {cycle}, at its edge: {seen}"
             await RisingEdge(dut.clk)
             await ReadOnly()
-            outputs = ("pready", "ch_tready", "re_tready", "llr_tvalid", "irq")
             seen = {name: int(getattr(dut, name).value) for name in outputs}
             assert not any(seen.values()), f"reset cycle {cycle}: {seen}"
             await FallingEdge(dut.clk)
         env.model.reset()
         env.received, env.compared, env.frame_times = [], 0, []
 
-        # Release reset with an APB setup phase and a channel header beat in the first cycle.
-        # The source takes over the packet after the header's handshake.
+        # Release reset with a channel header beat in the first cycle. After a one-cycle reset
+        # that cycle is the access phase of the ID read set up in the reset cycle, and after a
+        # longer one the read starts again with its setup phase. The source takes over the
+        # packet after the header's handshake.
         job = descriptor(env, layers=2, modulation=1, group_count=2)
         groups = draw_job(env.rng, job)
         channel = pk.channel_packet(job.job_id, 0, *groups[0][:2])
         dut.rst_n.value = 1
-        dut.psel.value, dut.penable.value, dut.paddr.value, dut.pwrite.value = 1, 0, pk.ID, 0
+        dut.psel.value, dut.penable.value, dut.paddr.value, dut.pwrite.value = 1, int(reset_cycles == 1), pk.ID, 0
         dut.ch_tvalid.value, dut.ch_tdata.value, dut.ch_tlast.value = 1, channel[0], 0
         dut.re_tvalid.value = 0
         env.sources["ch"].send_nowait(AxiStreamFrame(channel[1:]))
-        await RisingEdge(dut.clk)
-        assert int(dut.ch_tready.value) == 1, "channel header beat not taken in the first cycle after reset"
-        dut.penable.value = 1
-        await FallingEdge(dut.clk)
-        assert int(dut.pready.value) == 1, "APB access started in the first cycle after reset waits"
+        if reset_cycles == 1:
+            await ReadOnly()
+            assert int(dut.ch_tready.value) == 1, "channel header beat not taken in the first cycle after reset"
+            assert int(dut.pready.value) == 1, "APB access phase in the first cycle after reset waits"
+        else:
+            await RisingEdge(dut.clk)
+            assert int(dut.ch_tready.value) == 1, "channel header beat not taken in the first cycle after reset"
+            dut.penable.value = 1
+            await FallingEdge(dut.clk)
+            assert int(dut.pready.value) == 1, "APB access started in the first cycle after reset waits"
         assert int(dut.prdata.value) == pk.ID_VALUE, f"ID reads {int(dut.prdata.value):#x}"
         assert int(dut.pslverr.value) == 0
         await RisingEdge(dut.clk)
@@ -1713,9 +1726,19 @@ async def reset_mid_traffic(dut):
         env.send_group(job.job_id, 1, groups[1])
         await env.drain()
         await env.check_registers()
-        dut._log.info("job %d after reset bit-exact", job.job_id)
+        dut._log.info("job %d after a %d-cycle reset bit-exact", job.job_id, reset_cycles)
 
     await env.run(body(), 40000)
+
+
+@cocotb.test()
+async def reset_mid_traffic(dut):
+    await reset_in_traffic(dut, 6)
+
+
+@cocotb.test()
+async def reset_mid_traffic_one_cycle(dut):
+    await reset_in_traffic(dut, 1)
 
 
 # One-cycle resets over a job
@@ -2183,6 +2206,7 @@ CASES = {
     "fault_capture_abort": None,
     "fault_capture_rank_deficient_worst": None,
     "reset_mid_traffic": None,
+    "reset_mid_traffic_one_cycle": None,
     "one_cycle_reset_kbest": None,
     "one_cycle_reset_lmmse": None,
     "submit_overflow": None,
