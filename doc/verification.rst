@@ -20,7 +20,11 @@ and still runs. The check of the figure that the issue names is the case's last 
 raises ``pmd_sim.KnownShortfall``, and the mark turns only that exception into an expected
 failure. A wrong LLR, a lost record, a time-out, a checker failure or a violation noted by
 the environment fails the run as in any other case, and a marked case that passes is
-reported as XPASS so that its mark can be removed.
+reported as XPASS so that its mark can be removed. The check raises the exception only
+while the figure stays within what the issue records, so ``throughput_kbest8_slow_read``
+fails on a span of more than 2,881 cycles. ``pmd_sim.run`` passes the exception on only
+for the cocotb test that the case names, and counts that of any other test that the
+runner starts, for example through ``COCOTB_TEST_FILTER``, as a failure.
 
 The top-level and unit testbenches hold the RTL in reset from time zero until the test
 has driven ``rst_n`` low for a clock edge. A flop that is initialized to 0 at time
@@ -37,6 +41,19 @@ register file's command lines are therefore not judged in reset, nor are the ing
 streams and the packer's LLR stream in the CPE, where they run between ingest or the
 packer and the DMA. The unit benches of ingest, the QRD and the DMA write engine likewise
 leave the readies of internal interfaces unchecked in reset.
+
+A reset may last a single cycle (interface specification, Reset). The checkers' default
+disable covers every cycle with ``rst_n`` low and every multi-cycle attempt (``|=>``,
+``##N``) that spans one, which Verilator 5.052 with ``--assert`` disables as well. It does
+not cover a look-back from the first cycle after a reset, where ``$past``, ``$fell``,
+``$rose``, ``$stable`` and ``$changed`` read the values sampled at the reset edge, which
+are those from before the reset. In the K-best domain the same holds at the first gated
+edge after reset. Every look-back that can reach a reset edge therefore takes ``rst_n`` as
+well. A comparison across the edge is not judged (``$past(rst_n)`` in the antecedent),
+and a registered signal or pulse that must follow an event is expected at its reset value,
+because an event in a reset cycle does not count (``$past(rst_n && event)``). The
+checkers' own history flops are reset with their unit or load ``rst_n`` with the value
+that they record.
 
 A top-level build takes its checkers from ``dv/sva/pmd_sva.f``, and ``pmd_sim.py`` fails
 the build with an error when that list is missing. A unit bench names its checker files
@@ -348,7 +365,9 @@ Test                    Stimulus and checks
 ``test_list_llr``       Random unsorted lists, every modulation and layer count
 ``test_pack``           Backpressure, detectors overtaking in the reorder buffer, missing
                         hypotheses with a gain below one, zero layers, MALFORMED groups,
-                        read-error groups, the LLR sideband on every beat
+                        read-error groups, the LLR sideband on every beat, a one-cycle
+                        reset before, at and after the first, middle and last read
+                        decision of a draining LMMSE group, then random groups
 ``test_dma_read``       CPE only. Ring fetch at sizes 1 and 256 with wrap, RING_TAIL writes
                         during a fetch, slot and enable changes, RING_CTRL.BUSY, a head clear
                         by a base or size write, a failed descriptor read and its restart,
@@ -482,6 +501,13 @@ Case                                     Purpose
                                          of the channel packet's last beat
 ``reset_mid_traffic``                    Reset with traffic on every port, then an access and a
                                          beat in the first cycle after reset (DR8)
+``reset_mid_traffic_one_cycle``          The same with ``rst_n`` low for exactly one cycle, every
+                                         input active and nothing taken in it
+``one_cycle_reset_kbest``,               A reset of exactly one cycle at moments over the whole
+``one_cycle_reset_lmmse``                life of a job of two 1-RB groups (K-best K=8 or LMMSE, 4
+                                         layers, 16-QAM), with an ID read whose access phase is
+                                         the first cycle after reset, then the cleared registers
+                                         and a clean job (RL1)
 ``submit_overflow``                      Submit with four slots taken (DR9)
 ``throughput_64qam``,                    Cycles per RE over a 40-group job of 12-RE groups
 ``throughput_qpsk``,
@@ -521,6 +547,19 @@ Case                                     Purpose
                                          12-RE groups each, through the ports only, so that
                                          ``make gate`` can run it on the netlist
 ======================================== ==========================================================
+
+The one-cycle reset cases run their job once without a reset and take each group's span
+on the LLR stream from it. They then reset the block at moments from 2 cycles after the
+submit to 5 cycles after the last status beat: every 19 cycles, every 3 cycles while a
+group leaves, and every cycle after the last status beat. In the reset cycle ``pready``,
+both input readies, ``llr_tvalid`` and ``irq`` must be low, and the ID read set up in it
+must complete in the next cycle. After each reset STATUS, IRQ_ENABLE, IRQ_STATUS,
+JOB_WORD0, ABORT_STATUS, COMPLETION_LEVEL, FAULT_CAPTURE, STAT_RES and STAT_JOBS must read
+zero and the bit labels must be kept, and a clean job must match the model. Only 1-RB
+groups at 4 layers, 16-QAM and K=8 are swept, on one seed. ``reset_mid_traffic`` and its
+one-cycle variant drive every input 1 ns after the falling edge in each reset cycle,
+because the cocotbext-axi source and sink drop ``tvalid`` and ``tready`` when ``rst_n``
+falls, and check that every input is active there.
 
 CPE top-level tests
 -------------------
@@ -660,6 +699,11 @@ Case                                       Purpose
                                            ``bready`` low in reset, an APB access in the first cycle after
                                            it, late responses ignored, and at least one of them taken after
                                            the reset (DR8, CR3)
+``one_cycle_reset_kbest``                  A K=8 job of two 2-RB groups at 8 layers through the ring,
+                                           reset for exactly one cycle at 31 moments from the submit to
+                                           the last status block response, with an ID read whose access
+                                           phase is the first cycle after reset, then a clean job (RL1)
+``one_cycle_reset_lmmse``                  The same with an LMMSE job over APB, 27 moments
 ``throughput_lmmse``,                      Cycles per RE between the first and last status block
 ``throughput_kbest8``,                     responses of a 16-group job of 2-RB groups at 8 layers and
 ``throughput_kbest16``                     64-QAM with read latency 64, against 8 (16 for K=16)
@@ -668,7 +712,7 @@ Case                                       Purpose
                                            rate, against 8. At the AR handshake of every group's first
                                            channel burst, fewer than two channels read before it may be
                                            still to be taken by the QRD. The K=8 case is a known issue
-                                           at 8.003
+                                           at 8.003. Every rate case logs where its buffers lie
 ``channel_read_re_room_rule``              Sixteen K=16 groups of 4 RBs at 8 layers, so that channel
                                            reads wait for RE buffer room. At every channel burst that
                                            the DMA issues, ``re_room`` must cover the group's REs, the
@@ -709,6 +753,21 @@ and none may begin after it. A header that is offered and not taken at the abort
 reached, and since the channel count no CPE case stops ingest inside a packet at a context
 wait either, because the group that waits for a context has been read whole and holds the
 count. The README (Known issues) gives a reading of these stalls.
+
+The one-cycle reset cases also run their job whole first. They place 16 moments evenly
+from the submit to the last status block response, and 4 more on each of these, as seen in
+that run: group or descriptor reads in flight, write bursts in flight, a K-best group
+waiting for its parameters with the clock gate open, and a reorder buffer read of the
+packer or its decision, the last two read from the bound checkers. In the reset cycle
+``pready``, ``irq``, ``arvalid``, ``awvalid``, ``wvalid``, ``rready`` and ``bready`` must be
+low, and the ID read must complete in the next cycle with ``rready`` and ``bready`` high.
+The memory then answers what was in flight, the registers that reset clears must read
+zero, the interrupt enable and the ring are loaded again, and a clean job of the same shape
+must match the model. A case fails if any of its hazards is met fewer than three times. On
+the default seed the K-best case meets reads 4 times, the gate 4, the drain 7 and writes 7,
+and the LMMSE case reads 4, the drain 7 and writes 7. Note that the memory answers requests
+made before the reset after it, which the interface specification rules out, and each
+clean job waits until those answers are in.
 
 In every CPE case the bound ``pmd_re_room_checker`` fails the run if ingest holds an RE
 payload beat back on a full RE buffer (``a_re_payload_room``), which the DMA's hold of
