@@ -118,10 +118,10 @@ handset and 192 in the CPE), and a row without one says so.
 | Handset RE rate, K-best K=8, 64-QAM | 4 cycles per RE | 4.000 | `make test` (`test_top_hs[throughput_kbest8]`) |
 | Handset RE rate, K-best K=16, 16-QAM | 8 cycles per RE | 8.000 | `make test` (`test_top_hs[throughput_kbest16]`) |
 | Handset RE rate of an LMMSE job straight after a K=16 job | 4 cycles per RE | 4 or less (asserted) | `make test` (`test_top_hs[throughput_kbest16_then_lmmse]`) |
-| CPE RE rate from the first to the last status block response of a 16-group job, LMMSE, 8 layers, 64-QAM, 2-RB groups, read latency 64 | 8 cycles per RE | 8.000 | `make test` (`test_top_cpe[throughput_lmmse]`) |
-| CPE RE rate, K-best K=8, same job | 8 cycles per RE | 7.994 | `make test` (`test_top_cpe[throughput_kbest8]`) |
-| CPE RE rate, K-best K=16, same job | 16 cycles per RE | 15.983 | `make test` (`test_top_cpe[throughput_kbest16]`) |
-| CPE RE rate, LMMSE / K-best K=8, same job at read latency 128 | 8 cycles per RE | 8.000 / 8.003 (known issue) | `make test` (`test_top_cpe[throughput_lmmse_slow_read]`, `[throughput_kbest8_slow_read]`) |
+| CPE RE rate from the first to the last status block response of a 16-group job, LMMSE, 8 layers, 64-QAM, 2-RB groups, read latency 64, LLR buffer 0x200 into its 4 KB page | 8 cycles per RE | 8.000 | `make test` (`test_top_cpe[throughput_lmmse]`) |
+| CPE RE rate, K-best K=8, same job, LLR buffer 0xFB0 into its page | 8 cycles per RE | 7.994 | `make test` (`test_top_cpe[throughput_kbest8]`) |
+| CPE RE rate, K-best K=16, same job, LLR buffer 0xF90 into its page | 16 cycles per RE | 15.983 | `make test` (`test_top_cpe[throughput_kbest16]`) |
+| CPE RE rate, LMMSE / K-best K=8, same job at read latency 128, LLR buffer 0x200 / 0xFF0 into its page | 8 cycles per RE | 8.000 / 8.003 (known issue) | `make test` (`test_top_cpe[throughput_lmmse_slow_read]`, `[throughput_kbest8_slow_read]`) |
 | LLRs and status of both tops against the fixed-point model | equal | equal in every top-level case | `make test` (`test_top_hs`, `test_top_cpe`) |
 | LLR slope of the fixed-point model against float max-log, 4x4, every modulation, both detectors, uncorrelated channels | None set. The test asks for slope 1 within 0.05. | 0.999 to 1.003 | `make test` (`test_llr_slope`) |
 | LLR scale against float max-log times the gain, 4x4 and 8x8, every modulation, both detectors, 3 channels, at the BER 1e-3 point and 6 dB above | None set. The test asks for a median ratio of 0.9333 to 1.0715 and at most 1e-3 of the signs reversed. | 0.9985 to 1.0211, every one of the 72 points | `make accuracy ACCURACY_ARGS="--no-ml --llr-only"`, and a subset in `make test` (`test_llr_scale`) |
@@ -295,13 +295,16 @@ The test suite passes with these items open. Each has its reason.
     does a CPE memory that holds back the RE packet's reads for long enough. This
     follows from the microarchitecture document (Capture of a singular channel) and has
     not been run, because the sweep stalls the input streams only at random.
-22. At read latency 128, the largest for which the interface specification (Group input)
-    gives the CPE rate, the K=8 job of `test_top_cpe[throughput_kbest8_slow_read]` takes
-    2,881 cycles from the first to the last status block response where 2,880 meet the
-    target, 8.003 cycles per RE. Its 384 REs are issued exactly 8 cycles apart, so the
-    excess lies in when the status blocks of the first and last groups are answered. On a
-    scratch copy of the RTL before the channel count, the same job measured 7.994 with
-    its last response in the same cycle. With the count, the DMA reads the job's channels
-    166 cycles apart, against 192 cycles per 2-RB group at the target rate. The LMMSE job
-    run at read latencies 64 and 96 read them at least 102 and 134 cycles apart, so the
-    interval is the read latency plus 38 cycles and the margin shrinks as the latency grows.
+22. The CPE rate figures run from the status block response of a job's first group to that
+    of its last, and these responses move by up to 8 cycles with the LLR buffer's placement.
+    A status block follows the write response of its group's last LLR burst, and a burst
+    starts only when all its data is in the DMA, so a 4 KB boundary in the first or last
+    group changes that group's last burst. At read latency 128 the K=8 job of
+    `test_top_cpe[throughput_kbest8_slow_read]`, whose LLR buffer starts 0xFF0 into its
+    page, takes 2,881 cycles where 2,880 meet the target (8.003), with its 384 REs issued
+    exactly 8 cycles apart, and the case fails on a longer span. On scratch copies that
+    moved only that job's LLR buffer, the span was 2,880 cycles wherever neither end group
+    meets a boundary, 2,874 to 2,881 with a boundary in the first group, and 2,887 (8.019)
+    at offsets 0x800 and 0xA00, where the last group's final burst is 15 beats. A 64-group
+    job measured 12,096 cycles (8.000) at two placements. The placements follow from the
+    seed, so under another `PMD_SEED` a rate case can miss its target on placement alone.
