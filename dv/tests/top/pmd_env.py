@@ -557,6 +557,10 @@ class TopEnv:
         await self.cycles(cycles)
         await FallingEdge(self.dut.clk)
         self.dut.rst_n.value = 1
+        self.forget_traffic()
+
+    def forget_traffic(self):
+        """Forget the expectations of the traffic that a reset cut."""
         self.model.reset()
         self.received = []
         self.compared = 0
@@ -603,14 +607,7 @@ class TopEnv:
         dut.psel.value = 0
         dut.penable.value = 0
 
-        # Forget the expectations of the traffic that the reset cut
-        self.model.reset()
-        self.received = []
-        self.compared = 0
-        self.frame_times = []
-        if self.ports is not None:
-            self.ports.clear()
-            self.ports.frame_base = 0
+        self.forget_traffic()
         return in_reset, frames, read
 
     async def run(self, body, cycles):
