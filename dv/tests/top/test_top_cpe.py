@@ -1805,25 +1805,8 @@ async def restart(env):
     """Reset the block and forget every earlier job, line, request and error."""
     await env.reset()
 
-    # Let the memory answer what a failed point left in flight, because the block cannot
-    # tell those responses from the next job's
-    for _ in range(RESTART_WAIT // 8):
-        if env.slave.idle():
-            break
-        await env.cycles(8)
-    assert env.slave.idle(), f"memory still answering {RESTART_WAIT} cycles after the reset"
-    for lines in (env.memory.lines, env.model.memory.lines):
-        lines.clear()
-    for errors in (env.errors, env.violations, env.monitor.errors, env.slave.errors):
-        errors.clear()
-    monitor = env.monitor
-    for record in (monitor.reads, monitor.reads_done, monitor.writes, monitor.responses, monitor.watched):
-        record.clear()
-    env.slave.written.clear()
-    monitor.status_order.reset()
-    env.forget_status_blocks()
-    env.next_address = BUFFER_BASE
-    env.read_regions = []
+    # Drop the errors of a failed point, then forget its traffic
+    await forget_traffic(env, keep_errors=False)
     await env.load_tables()
 
 
@@ -2643,8 +2626,9 @@ async def submit_placed(env, job, via):
     return cycle_now()
 
 
-async def forget_traffic(env):
-    """Settle a reset and forget every job, line, request and error."""
+async def forget_traffic(env, keep_errors=True):
+    """Settle a reset and forget every job, line and request. Errors noted before it fail
+    the test, or are dropped without keep_errors."""
     # Wait for the answers to requests made before the reset, because the block cannot tell
     # them from the next job's
     for _ in range(RESTART_WAIT // 8):
@@ -2652,8 +2636,12 @@ async def forget_traffic(env):
             break
         await env.cycles(8)
     assert env.slave.idle(), f"memory still answering {RESTART_WAIT} cycles after the reset"
-    errors = env.errors + env.violations + env.monitor.errors + env.slave.errors
-    assert not errors, f"{len(errors)} port or scoreboard errors, first: {errors[:3]}"
+    noted = (env.errors, env.violations, env.monitor.errors, env.slave.errors)
+    if keep_errors:
+        errors = [error for kind in noted for error in kind]
+        assert not errors, f"{len(errors)} port or scoreboard errors, first: {errors[:3]}"
+    for kind in noted:
+        kind.clear()
 
     # Clear memory and every record of the ports
     for lines in (env.memory.lines, env.model.memory.lines):
