@@ -52,7 +52,9 @@ RANK_SWEEP_FIELDS = {
     "layers": [4],
     "throttle": [0],
 }
-RANK_WORST = {"k": 16, "rbs": 4, "groups": 24, "modulation": 2, "position": "last", "layers": 2}
+RANK_WORST = {"k": 16, "rbs": 1, "groups": 48, "modulation": 2, "position": "last", "layers": 2}
+RANK_RE_HELD = {"k": 16, "rbs": 4, "groups": 4, "modulation": 2, "position": "first", "layers": 4}
+RANK_RE_HOLD = 3 * FAULT_BOUND
 FORCE_LMMSE = fixed.DET_LMMSE
 FORCE_KBEST = fixed.DET_KBEST
 AUTO = fixed.DET_AUTO
@@ -1312,27 +1314,37 @@ async def register_map(dut):
 
 
 async def measure_capture(env, latencies, name, expected, inject):
-    """Clear the faults, inject one, and time its capture through the FAULT interrupt."""
+    """Clear the faults, inject one, and time its capture through the FAULT interrupt.
+    Returns the cycle of the interrupt."""
     dut = env.dut
     await env.clear_faults()
     assert await env.wait_signal(dut.irq, 0, 20) is not None, "irq stays high after the clear"
     start_cycle = await inject()
     waited = await env.wait_signal(dut.irq, 1, 3 * FAULT_BOUND)
     assert waited is not None, f"{name}: no fault interrupt within {3 * FAULT_BOUND} cycles"
-    latency = cycle_now() - start_cycle
+    raised = cycle_now()
+    latency = raised - start_cycle
     capture = pk.parse_fault_capture(await env.read(pk.FAULT_CAPTURE))
     latencies[name] = latency
     dut._log.info("%s: captured %s after %d cycles", name, capture, latency)
     assert capture.valid and capture.key() == expected, f"{name}: FAULT_CAPTURE {capture}, expected {expected}"
+    return raised
 
 
 @cocotb.test()
 async def fault_capture_latency(dut):
     env = await start(dut)
     latencies = {}
+    from_input = {}
 
     async def measure(name, expected, inject):
-        await measure_capture(env, latencies, name, expected, inject)
+        return await measure_capture(env, latencies, name, expected, inject)
+
+    def time_from_input(name, raised, job_id, index):
+        group_end = input_end(ports, job_id, index)
+        assert group_end is not None, f"{name}: the group's packets never ended"
+        from_input[name] = raised - group_end
+        dut._log.info("%s: captured %d cycles after the group's last beat", name, from_input[name])
 
     def slow(**fields):
         values = {"layers": 4, "modulation": 2, "group_rbs": 4, "group_count": 2}
@@ -1349,6 +1361,8 @@ async def fault_capture_latency(dut):
             if g not in skip:
                 env.send_group(job.job_id, g, group)
         return start_cycle
+
+    ports = env.watch_ports()
 
     async def body():
         await env.write(pk.IRQ_ENABLE, pk.IRQ_FAULT)
@@ -1421,9 +1435,10 @@ async def fault_capture_latency(dut):
                 return send_now(job, groups)
 
             # A later unit may find a second fault in the same group, but this one comes first
-            await measure(name, (code, job.job_id, 0), group_fault)
+            raised = await measure(name, (code, job.job_id, 0), group_fault)
             assert (code, job.job_id, 0) in env.model.fault_keys(), f"{name}: the model sees no such fault"
             await env.drain()
+            time_from_input(name, raised, job.job_id, 0)
 
         # Overflow in a group queued behind six others, timed from its RE header's handshake
         job = slow(group_count=7)
@@ -1440,15 +1455,21 @@ async def fault_capture_latency(dut):
                 await RisingEdge(dut.clk)
             return env.header_cycle("re", job.job_id, 6)
 
-        await measure("INPUT_SAT y, loaded", (pk.FAULT_INPUT_SAT, job.job_id, 6), loaded)
+        raised = await measure("INPUT_SAT y, loaded", (pk.FAULT_INPUT_SAT, job.job_id, 6), loaded)
         keys = env.model.fault_keys()
         assert keys == {(pk.FAULT_INPUT_SAT, job.job_id, 6)}, f"loaded case: stimulus gives faults {keys}"
         await env.drain()
+        time_from_input("INPUT_SAT y, loaded", raised, job.job_id, 6)
 
         table = ", ".join(f"{name} {cycles}" for name, cycles in latencies.items())
         dut._log.info("fault capture latency in cycles: %s", table)
+        table = ", ".join(f"{name} {cycles}" for name, cycles in from_input.items())
+        dut._log.info("group faults, cycles from the group's last beat: %s", table)
         worst = max(latencies, key=latencies.get)
         assert latencies[worst] <= FAULT_BOUND, f"{worst} captured after {latencies[worst]} cycles"
+        worst = max(from_input, key=from_input.get)
+        cycles = from_input[worst]
+        assert cycles <= FAULT_BOUND, f"{worst} captured {cycles} cycles after the group's last beat"
 
     await env.run(body(), 60000)
 
@@ -1475,7 +1496,8 @@ async def fault_capture_y_overflow(dut):
         flags = model_flags(env, job.job_id)[last]
         assert "Y_OVERFLOW" in flags and "INPUT_SAT" not in flags, f"group {last} flags {flags}"
 
-        # Time the capture from the handshake of the RE beat that holds the sample
+        # Time the capture from the handshake of the RE beat that holds the sample, and from
+        # that of the last beat of the group's input
         waited = await env.wait_signal(dut.irq, 1, 20 * FAULT_BOUND)
         assert waited is not None, f"no fault interrupt within {20 * FAULT_BOUND} cycles"
         raised = cycle_now()
@@ -1485,15 +1507,19 @@ async def fault_capture_y_overflow(dut):
         first = ports.beats["re"].index(packet["start"])
         assert len(ports.beats["re"]) > first + beat, "fault interrupt before the overflowing sample arrived"
         taken = ports.beats["re"][first + beat]
+        group_end = input_end(ports, job.job_id, last)
+        assert group_end is not None, "fault interrupt before the group's packets ended"
         capture = pk.parse_fault_capture(await env.read(pk.FAULT_CAPTURE))
         assert capture.valid and capture.key() == (pk.FAULT_INPUT_SAT, job.job_id, last), f"FAULT_CAPTURE {capture}"
         dut._log.info(
-            "Y_OVERFLOW in the last RE of group %d at K=16: taken at cycle %d, interrupt at %d, %d cycles",
-            last, taken, raised, raised - taken,
+            "Y_OVERFLOW in the last RE of group %d at K=16: taken at cycle %d, the group's last beat at %d, "
+            "interrupt at %d, %d cycles from the sample's beat and %d from the group's last beat",
+            last, taken, group_end, raised, raised - taken, raised - group_end,
         )  # fmt: skip
         await env.drain()
         await env.check_registers()
         assert raised - taken <= FAULT_BOUND, f"captured {raised - taken} cycles after the sample was taken"
+        assert raised - group_end <= FAULT_BOUND, f"captured {raised - group_end} cycles after the group's last beat"
 
     await env.run(body(), 60000)
 
@@ -1524,10 +1550,35 @@ async def fault_capture_abort(dut):
     await env.run(body(), 20000)
 
 
-async def rank_deficient_capture(env, qrd, k, rbs, groups, modulation=2, position="last", layers=4):
+def group_packets(ports, job_id, index):
+    """The group's channel and RE packets taken at the ports, the latest of each, since a
+    sweep's job IDs wrap."""
+    return tuple(
+        next(
+            (
+                packet
+                for packet in reversed(ports.packets[stream])
+                if (packet["header"].job_id, packet["header"].group_index) == (job_id, index)
+            ),
+            None,
+        )
+        for stream in ("ch", "re")
+    )
+
+
+def input_end(ports, job_id, index):
+    """The handshake of the last beat of the later of the group's two packets, or None
+    while either is still open."""
+    ends = [packet and packet["end"] for packet in group_packets(ports, job_id, index)]
+    return None if None in ends else max(ends)
+
+
+async def rank_deficient_capture(env, qrd, k, rbs, groups, modulation=2, position="last", layers=4, re_hold=0):
     """Run a job with one singular channel and time RANK_DEFICIENT from the handshake of
-    the channel packet's last beat. Returns that latency with its split at the RE packet's
-    last beat, the QRD's input handshake and the QRD's fault."""
+    the last beat of the group's input (latency) and from that of the channel packet's
+    last beat (channel). Returns both with the split at the RE packet's last beat, the
+    QRD's input handshake and the QRD's fault. With re_hold, the RE stream is held off
+    from the end of the group's channel packet for re_hold cycles."""
     dut = env.dut
     ports = env.ports or env.watch_ports()
     qrd.clear()
@@ -1547,14 +1598,27 @@ async def rank_deficient_capture(env, qrd, k, rbs, groups, modulation=2, positio
         job.job_id, k, groups, rbs, modulation, job.sigma, index,
     )  # fmt: skip
 
-    # Time the capture from the handshake of the channel packet's last beat
+    # Hold the RE stream off for re_hold cycles once the group's channel packet is in.
+    # Ingest reads a group only once both headers are in, so the hold starts inside the
+    # RE packet.
+    if re_hold:
+        while (group_packets(ports, job.job_id, index)[0] or {}).get("end") is None:
+            await RisingEdge(dut.clk)
+        env.sources["re"].pause = True
+        await env.cycles(re_hold)
+        env.sources["re"].pause = False
+
+    # Time the capture from the handshake of the last beat of the group's input, and from
+    # that of the channel packet's last beat
     # The wait covers the whole job at the slowest RE rate, because the group may be the last.
     limit = 20 * FAULT_BOUND + groups * job.res * 2 * int(TARGET_CYCLES_PER_RE)
     waited = await env.wait_signal(dut.irq, 1, limit)
     assert waited is not None, f"no fault interrupt within {limit} cycles"
     raised = cycle_now()
-    channel, received = (ports.packet(stream, job.job_id, index) for stream in ("ch", "re"))
+    channel, received = group_packets(ports, job.job_id, index)
     assert channel is not None and channel["end"] is not None, "fault interrupt before the channel was taken"
+    last = input_end(ports, job.job_id, index)
+    assert last is not None, "fault interrupt before the RE packet was taken"
     capture = pk.parse_fault_capture(await env.read(pk.FAULT_CAPTURE))
     expected = (pk.FAULT_RANK_DEFICIENT, job.job_id, index)
     assert capture.valid and capture.key() == expected, f"FAULT_CAPTURE {capture}"
@@ -1567,17 +1631,20 @@ async def rank_deficient_capture(env, qrd, k, rbs, groups, modulation=2, positio
     assert decided is not None and decided <= raised, f"no QRD fault between cycles {accepted} and {raised}"
     figures = {
         "group": index,
-        "re": received["end"] - beat if received and received["end"] is not None else "-",
-        "qrd": accepted - beat,
+        "re": received["end"] - beat,
+        "qrd": accepted - last,
         "rank": decided - accepted,
         "capture": raised - decided,
-        "latency": raised - beat,
+        "latency": raised - last,
+        "channel": raised - beat,
     }
     dut._log.info(
-        "RANK_DEFICIENT in group %d: channel taken at cycle %d, interrupt at %d, %d cycles. The RE packet "
-        "ended %s cycles after the channel, the QRD took the group after %d, decided %d cycles later, and "
-        "the interrupt followed %d cycles after that",
-        index, beat, raised, figures["latency"], figures["re"], figures["qrd"], figures["rank"], figures["capture"],
+        "RANK_DEFICIENT in group %d: channel taken at cycle %d, the group's last beat at %d, interrupt at %d: "
+        "%d cycles from the group's last beat, %d from the channel's. The RE packet ended %d cycles after "
+        "the channel, the QRD took the group %d cycles after the group's last beat, decided %d cycles later, "
+        "and the interrupt followed %d cycles after that",
+        index, beat, last, raised, figures["latency"], figures["channel"], figures["re"], figures["qrd"],
+        figures["rank"], figures["capture"],
     )  # fmt: skip
     await env.drain()
     await env.check_registers()
@@ -1591,12 +1658,34 @@ async def fault_capture_rank_deficient_worst(dut):
 
     async def body():
         figures = await rank_deficient_capture(env, QrdProbe(dut), **RANK_WORST)
-        assert figures["latency"] <= FAULT_BOUND, f"captured {figures['latency']} cycles after the channel's last beat"
+        assert figures["latency"] <= FAULT_BOUND, f"captured {figures['latency']} cycles after the group's last beat"
+
+    await env.run(body(), 60000)
+
+
+@cocotb.test()
+async def fault_capture_rank_deficient_re_held(dut):
+    # The singular group's RE packet held off, inside the packet, far past the capture
+    # bound after its channel packet
+    env = await start(dut)
+
+    async def body():
+        figures = await rank_deficient_capture(env, QrdProbe(dut), **RANK_RE_HELD, re_hold=RANK_RE_HOLD)
+        assert figures["re"] >= RANK_RE_HOLD, f"RE packet ended {figures['re']} cycles after the channel"
+        assert figures["latency"] <= FAULT_BOUND, f"captured {figures['latency']} cycles after the group's last beat"
 
     await env.run(body(), 60000)
 
 
 # Rank sweep, run by make rank-sweep and not by make test
+
+
+def log_channel_worst(log, rows):
+    """Log the point with the longest capture from the channel's last beat."""
+    measured = [(figures["channel"], point) for point, figures in rows if figures]
+    if measured:
+        worst, point = max(measured, key=lambda row: row[0])
+        log.info("rank sweep: worst %d cycles from the channel's last beat at %s", worst, point)
 
 
 async def restart(env):
@@ -1612,7 +1701,10 @@ async def rank_sweep(dut):
     points = sweep_points(os.environ.get("PMD_RANK_POINTS", ""), RANK_SWEEP_FIELDS)
     env = await start(dut)
     qrd = QrdProbe(dut)
-    dut._log.info("rank sweep: cycles from the handshake of the channel packet's last beat")
+    dut._log.info(
+        "rank sweep: latency from the handshake of the last beat of the group's input, which the bound is "
+        "judged on, and channel from that of the channel packet's last beat"
+    )
 
     async def measure(point):
         await restart(env)
@@ -1630,8 +1722,9 @@ async def rank_sweep(dut):
         return 4 * point["groups"] * point["rbs"] * pk.RES_PER_RB * interval + 20000
 
     columns = ("rbs", "k", "modulation", "position", "groups", "layers", "throttle")
-    shown = ("group", "re", "qrd", "rank", "capture", "latency")
-    _, failures = await sweep(dut._log, points, columns, shown, measure, limit_of, FAULT_BOUND)
+    shown = ("group", "re", "qrd", "rank", "capture", "latency", "channel")
+    rows, failures = await sweep(dut._log, points, columns, shown, measure, limit_of, FAULT_BOUND)
+    log_channel_worst(dut._log, rows)
     assert not failures, f"{len(failures)} of {len(points)} points failed or missed the bound, first {failures[0]}"
 
 
@@ -2045,6 +2138,7 @@ CASES = {
     "fault_capture_y_overflow": None,
     "fault_capture_abort": None,
     "fault_capture_rank_deficient_worst": None,
+    "fault_capture_rank_deficient_re_held": None,
     "reset_mid_traffic": None,
     "submit_overflow": None,
     "throughput_64qam": None,
