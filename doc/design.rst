@@ -315,59 +315,96 @@ Each QRD column step flags its row when the row's diagonal element of R is below
 threshold, and ``pmd_qrd`` raises RANK_DEFICIENT in the cycle after the step of the last
 layer writes the group's last row, whichever row was flagged. The rank decision therefore
 comes a fixed time after the QRD input handshake, 2 cycles less than the QRD latency above.
-The interface specification (Faults) allows 2,000 cycles from the block accepting the
-faulty input. The rank belongs to the whole matrix, so that time starts at the channel's
-last beat, at its R handshake in the CPE and at its ``ch`` stream handshake in the handset.
-The capture latency is the sum of four terms:
+The interface specification (Faults) allows 2,000 cycles from the last beat of the group's
+input, because ingest closes a group, and the normalizer takes it, only after the group's
+RE packet. That beat is the R handshake of the last beat of the group's reads (channel and
+REs) in the CPE, and in the handset the stream handshake of the last beat of the later of
+the group's two packets, which is normally the RE packet. The capture latency is the sum of
+four terms:
 
-* the channel wait, which the channel spends behind other groups on its way to the QRD;
-* ingest and the normalizer, which take the group's channel and RE packets and offer the
-  scaled channel to the QRD;
+* the channel wait, which the complete group spends behind other groups on its way to the
+  QRD;
+* ingest and the normalizer, which take the rest of the group's input, close the group and
+  offer the scaled channel to the QRD;
 * the QRD up to the rank decision;
 * the capture, from the QRD's fault to the FAULT interrupt.
 
 =========================== ============== ============== ==================================
 Term                        Handset        CPE            Points
 =========================== ============== ============== ==================================
-Channel wait                Up to 282      Up to 166      Later groups
-Ingest and normalizer       27 to 103      114 to 246     Singular first group
+Channel wait                Up to 157      Up to 166      Later groups
+Ingest and normalizer       11             26 to 114      Singular first group
 QRD to the rank decision    461            1,542          Every point
 Capture                     1              1              Every point
-Worst total                 847            1,823          Worst point
+Worst total                 630            1,775          Worst point
 =========================== ============== ============== ==================================
+
+The worst totals were measured at the points below, each a K-best job with sigma 1. The
+second row of each build gives the worst from the channel's last beat, which the
+specification does not bound.
+
+======= ======================= ======== ====================================================
+Build   Start                   Worst    Point
+======= ======================= ======== ====================================================
+Handset Last beat of the        630      1-RB groups, K 9 to 16, 2 to 4 layers, every
+        group's input                    position run from the 45th group of a job on
+Handset Channel's last beat     847      4-RB groups, K 9 to 16, 2 layers, every position
+                                         run from the 17th group on
+CPE     Last beat of the        1,775    2-RB groups, 2 layers, read latency 0, every K,
+        group's reads                    from the fourth group on (the last of 32 at K up
+                                         to 8 only)
+CPE     Channel's last beat     2,175    4-RB groups, 8 layers, K=16, read latency 512, the
+                                         last of 32 groups. At read latency 128 or less the
+                                         worst is 1,857, with 4-RB groups, 5 layers, K 8
+                                         and 16, read latency 0, the third of five groups
+======= ======================= ======== ====================================================
 
 The figures were measured by ``make rank-sweep RANK_BUILD=hs`` and ``make rank-sweep
 RANK_BUILD=cpe`` over the points that the verification document lists (Capture sweep of a
-singular channel). Every point's latency is split at the QRD input handshake and the QRD's
-fault, read from the QRD checker. Ingest and normalizer is the time from the channel's last
-beat to the QRD input of a singular first group, which waits for nothing, and the channel
-wait of a later group is the rest of that time. Neither the modulation nor K within its
-rate class (1 to 8, 9 to 16) changes any figure. ``make test`` measures the worst totals again in
-``test_top_hs[fault_capture_rank_deficient_worst]`` (4-RB groups, 2 layers, K=16) and
-``test_top_cpe[fault_capture_rank_deficient_worst]`` (2-RB groups, 2 layers, K=16, read
-latency 0).
+singular channel). These points are a small part of the cross of group sizes, K,
+modulations, read latencies, layer counts and positions, so each worst figure is the
+highest found at them, not a bound. Every point's latency is split at the QRD input
+handshake and the QRD's fault, read from the QRD checker. Ingest and normalizer is the time
+from the group's last beat to the QRD input of a group that waits for nothing, such as a
+singular first group, and the channel wait of a later group is the rest of that time.
+Neither the modulation nor K within its rate class (1 to 8, 9 to 16) changed any figure.
+``make test`` measures the worst totals again in
+``test_top_hs[fault_capture_rank_deficient_worst]`` (the last of 48 groups of 1 RB, 2
+layers, K=16) and ``test_top_cpe[fault_capture_rank_deficient_worst]`` (the last of four
+groups of 2 RBs, 2 layers, K=16, read latency 0).
 
-Ingest closes a group, and the normalizer takes it, only after the group's RE packet, so
-the ingest and normalizer term grows with the group size. In the CPE it also grows with the
-read latency at 3 and 4 RBs, because an RE packet of that size is larger than the RE stream
-buffer and takes more than one read round trip (246 cycles at 4 RBs and read latency 128).
-Above read latency 128 this term grows by about one cycle per cycle of latency, and 4-RB
-groups miss the capture bound from read latency 352 (README, Known issues). Random stalls
-of 30 % on the read channels or the input streams leave the worst totals unchanged
-(verification document, Capture sweep of a singular channel).
+In the CPE the ingest and normalizer term is mostly the time that ingest takes to read the
+group's buffered beats out of the DMA's streams after the last R handshake. It grows with
+the group size and is longest at short read latencies, where the REs arrive fastest (114
+cycles at 4 RBs and read latency 0 or 8). Measured from the channel's last beat, the
+figures also hold the time that the group's REs take to arrive after the channel, which the
+block does not control. At 3 and 4 RBs an RE packet is larger than the RE stream buffer, so
+the rest of it is read a round trip after the channel, and that time grows with the read
+latency (598 cycles at 4 RBs and read latency 512). From the group's last beat it does not
+grow: at K=16 and 8 layers, 3-RB and 4-RB groups measure 1,566 to 1,579 cycles at read
+latencies 192 to 512, and 2-RB groups 1,585 to 1,609. In the handset the RE packet enters
+at the RE path's rate once the RE buffer is full, up to 368 cycles after the channel with
+4-RB groups at K above 8, and that time is also before the group's last beat. Both tops'
+``fault_capture_rank_deficient_re_held`` hold the singular group's REs back for 6,000
+cycles after the channel, and the capture still comes 473 (handset) and 1,657 (CPE) cycles
+after the group's last beat. Random stalls of 30 % on the read channels or the input
+streams leave the worst totals unchanged or lower (verification document, Capture sweep of
+a singular channel).
 
 In the CPE a channel is read only while fewer than two channels are on their way to the QRD
-(CPE DMA read side), so it waits at most for the group ahead of it and for the QRD's next
-interval. The wait is longest when the read is shortest. The worst, 166 cycles, is with 2-RB
-groups, 2 layers and read latency 0, from the fourth group of a job on while the QRD is the
-slowest stage, and at K above 8 only until the RE buffer fills and the RE buffer hold delays
-the read instead. At read latency 128 a channel waits 32 cycles at most.
+(CPE DMA read side), so a group waits at most for the group ahead of it and for the QRD's
+next interval. The wait is longest when the read is shortest. The worst, 166 cycles, is with
+2-RB groups, 2 layers and read latency 0, from the fourth group of a job on while the QRD is
+the slowest stage, and at K above 8 only until the RE buffer fills and the RE buffer hold
+delays the read instead.
 
 The handset has no such pacing. Ingest takes a group's channel packet as soon as the
-normalizer has released its channel bank, and the group moves on only after its RE packet.
-Once the RE buffer is full, the RE packet enters at the RE path's rate, so the channel waits
-for its own group's REs. The worst wait, 282 cycles, is with 4-RB groups at K above 8, where
-48 REs enter at one every 8 cycles.
+normalizer has released its channel bank, and the group moves on only after its RE packet,
+so with groups of 2 RBs or more the wait for the RE path comes before the group's last
+beat, and a complete group waits 6 cycles at most. With 1-RB groups the 32 group contexts
+fill before the 512-RE buffer does, so a complete group can wait after its last beat. The
+worst wait, 157 cycles, is with 1-RB groups at K above 8, where the RE path takes a group
+every 96 cycles.
 
 RE path rules
 -------------

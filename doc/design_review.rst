@@ -97,12 +97,17 @@ Architecture review
      - ``test_top_hs[fault_capture_latency]`` (every code from DESC_FIELD to INPUT_SAT, on
        LMMSE groups of 4 RBs), ``[fault_capture_abort]`` (ABORTED),
        ``test_top_cpe[fault_capture_latency]`` (BUS_ERROR and RING_FETCH), ``test_top_cpe[fault_capture_y_overflow]``, and
-       ``test_top_cpe[fault_capture_rank_deficient]`` (1,753 cycles, with the channel read
-       held for RE buffer room); ``test_dma_read`` channel_paced. With 2-RB groups at K=8,
-       ``test_top_cpe[fault_capture_rank_deficient_2rb]`` measured 2,055 cycles until the
-       channel reads were paced to the QRD (CB1), and measures 1,803 since. The worst points
-       of ``make rank-sweep``: ``test_top_cpe[fault_capture_rank_deficient_worst]`` (1,823)
-       and ``test_top_hs[fault_capture_rank_deficient_worst]`` (847)
+       ``test_top_cpe[fault_capture_rank_deficient]`` (1,657 cycles from the group's last
+       beat and 1,753 from the channel's, with the channel read held for RE buffer room);
+       ``test_dma_read`` channel_paced. With 2-RB groups at K=8,
+       ``test_top_cpe[fault_capture_rank_deficient_2rb]`` measured 2,055 cycles from the
+       channel's last beat until the channel reads were paced to the QRD (CB1), and
+       measures 1,803 from there and 1,755 from the group's last beat since. The worst
+       points of ``make rank-sweep`` from the group's last beat:
+       ``test_top_cpe[fault_capture_rank_deficient_worst]`` (1,775) and
+       ``test_top_hs[fault_capture_rank_deficient_worst]`` (630). Both tops'
+       ``[fault_capture_rank_deficient_re_held]`` hold the singular group's REs back for
+       6,000 cycles after its channel
    * - DR11
      - Two CORDIC micro-rotations per stage miss the clock, and a chained column step at
        one per stage exceeds the group period.
@@ -197,7 +202,7 @@ CPE DMA review
      - medium
      - Ingest raises the overflow fault once it holds the group's exponent and all its
        REs, with the RE issue's exact overflow condition. The RE issue raises no fault.
-     - ``test_top_cpe[fault_capture_y_overflow]`` (121 cycles), ``test_top_hs[fault_capture_y_overflow]``;
+     - ``test_top_cpe[fault_capture_y_overflow]`` (121 cycles from the sample's R beat), ``test_top_hs[fault_capture_y_overflow]``;
        ``test_ingest`` overflow_fault_timing
    * - CR3
      - Reset with bursts in flight and an interconnect that is not reset: W beats owed on
@@ -654,9 +659,10 @@ are gaps in the CPE top-level cases and were fixed in the testbench.
        being sent in its channel stream plus ``channels_held`` from ingest (microarchitecture
        document, CPE DMA read side). A channel then waits at most about two QRD intervals.
        The RE rate of every throughput case is unchanged.
-     - ``test_top_cpe[fault_capture_rank_deficient_2rb]`` (1,803 cycles at read latency 8),
-       ``[fault_capture_rank_deficient_worst]`` (1,823, the worst point of ``make rank-sweep
-       RANK_BUILD=cpe``), ``[fault_capture_rank_deficient]``, ``[throughput_lmmse]``,
+     - ``test_top_cpe[fault_capture_rank_deficient_2rb]`` (1,803 cycles from the channel's
+       last beat at read latency 8), ``[fault_capture_rank_deficient_worst]`` (1,775 from
+       the group's last beat, the worst point of ``make rank-sweep RANK_BUILD=cpe``),
+       ``[fault_capture_rank_deficient]``, ``[throughput_lmmse]``,
        ``[throughput_kbest8]``, ``[throughput_kbest16]``, ``test_dma_read``,
        ``a_channel_count`` in ``pmd_dma_read_burst_checker``
    * - CB2

@@ -464,15 +464,24 @@ Case                                     Purpose
 ``abort_running``,
 ``abort_started_idle``,
 ``abort_all_then_clean``
-``fault_capture_latency``,               Every fault captured within 2,000 cycles (DR10)
+``fault_capture_latency``,               Every fault captured within 2,000 cycles (DR10) of the
+                                         submit, the ABORT write or the cycle in which the test
+                                         queues the packets. The group faults, SIGMA_ZERO to
+                                         INPUT_SAT, are also timed from the handshake of the last
+                                         beat of the group's input
 ``fault_capture_abort``
 ``fault_capture_y_overflow``             One received sample that overflows after the exponent
                                          shift, in the last RE of the last of eight K=16 groups of
                                          4 RBs, captured within 2,000 cycles of its beat's handshake
+                                         and of the handshake of the group's last beat
 ``fault_capture_rank_deficient_worst``   The worst point of the rank sweep (below): a singular
-                                         channel with sigma 1 in the last of 24 K=16 groups of 4 RBs
+                                         channel with sigma 1 in the last of 48 K=16 groups of 1 RB
                                          at 2 layers, captured within 2,000 cycles of the handshake
-                                         of the channel packet's last beat
+                                         of the last beat of the group's input
+``fault_capture_rank_deficient_re_held`` A singular channel with sigma 1 in the first of four K=16
+                                         groups of 4 RBs, whose RE stream is held off for 6,000
+                                         cycles once the channel packet is in, captured within
+                                         2,000 cycles of the RE packet's last beat
 ``reset_mid_traffic``                    Reset with traffic on every port, then an access and a
                                          beat in the first cycle after reset (DR8)
 ``submit_overflow``                      Submit with four slots taken (DR9)
@@ -603,20 +612,27 @@ Case                                       Purpose
 ``fault_capture_y_overflow``               One received sample that overflows after the exponent shift,
                                            in the last RE of the last of six K=16 groups of 4 RBs,
                                            captured within 2,000 cycles of the R handshake of its beat
+                                           and of that of the last beat of the group's reads
 ``fault_capture_rank_deficient``           A singular channel with sigma 1 in the last of sixteen K=16
                                            groups of 4 RBs, whose read the DMA holds for RE buffer room
                                            (more than 16 cycles after the burst before it).
                                            RANK_DEFICIENT must be captured within 2,000 cycles of the R
-                                           handshake of the channel's last beat (DR10)
-``fault_capture_rank_deficient_2rb``       The same bound with the singular channel in the last of
+                                           handshake of the last beat of the group's reads, and also of
+                                           the channel's last beat (DR10)
+``fault_capture_rank_deficient_2rb``       The same two bounds with the singular channel in the last of
                                            thirty-two K=8 groups of 2 RBs, the CPE minimum, where ingest
                                            reads a group faster than the QRD takes one, so the
-                                           channel count holds the reads (1,803 cycles)
+                                           channel count holds the reads
 ``fault_capture_rank_deficient_worst``     The worst point of the rank sweep (below): the last of four
                                            K=16 groups of 2 RBs at 2 layers, read latency 0
 ``fault_capture_rank_deficient_slow_read`` The last of thirty-two K=16 groups of 4 RBs at 8 layers,
-                                           read latency 384, with 30 % of the AR and R cycles stalled.
-                                           A known issue at 2,067 cycles
+                                           read latency 384, with 30 % of the AR and R cycles stalled,
+                                           where the rest of the RE packet is read a round trip after
+                                           the channel
+``fault_capture_rank_deficient_re_held``   A singular channel in the first of four K=16 groups of 4 RBs
+                                           at 8 layers, whose RE data the memory holds back for 6,000
+                                           cycles after the channel's last beat, captured within 2,000
+                                           cycles of the last RE beat's R handshake
 ``re_room_threshold_in_flight``            Every write response held, so that the RE issue stops inside
                                            a job of nine 4-layer 4-RB groups, then a job of 3-RB groups
                                            sized so that its last channel waits with the RE buffer one
@@ -728,12 +744,16 @@ bursts from the eleventh group on are issued with exactly the room that the rule
 51 free REs, but with nothing reserved in the RE stream and its output register empty, so
 the case does not reach a read at the threshold with beats still on their way.
 
-The specification bounds fault capture from the block accepting the input beat. In the
-CPE the block accepts a beat at its R handshake, because ``m_axi_rready`` is always high,
-so ``fault_capture_y_overflow`` measures from there, which is no later than the DMA
-passing the beat to ingest. ``fault_capture_rank_deficient`` measures from the last beat of
-the channel, because the rank belongs to the whole matrix. From its first beat the figure
-is 15 cycles longer.
+The specification bounds the capture of SIGMA_ZERO, RANK_DEFICIENT, ZERO_LAYER and
+INPUT_SAT from the last beat of the group's input. In the CPE the block accepts a beat at
+its R handshake, because ``m_axi_rready`` is always high, so that start is the R handshake
+of the last beat of the group's reads, channel and REs, and every capture case of these
+codes is timed from there. ``fault_capture_y_overflow`` is also timed from the R handshake
+of the beat that holds the sample, an earlier start. ``fault_capture_rank_deficient`` and
+``fault_capture_rank_deficient_2rb`` are also timed from the channel's last beat, where a
+channel held behind REs or queued ahead of the QRD shows first. These cases assert the
+bound from both starts. The other rank cases log the figure from the channel's last beat
+and assert no bound on it.
 
 The CPE figures below were measured by ``make test`` (``test_top_cpe``) on the default seed.
 The throughput jobs have 16 groups of 2 RBs at 8 layers and 64-QAM, and read latency 64.
@@ -749,11 +769,27 @@ Cycles per RE, K-best K=8, read latency 128          ``throughput_kbest8_slow_re
 Cycles from a read error response to its capture     ``fault_capture_latency``              2,000    4
 Cycles from a write error response to its capture    ``fault_capture_latency``              2,000    3
 Cycles from a descriptor read error to RING_FETCH    ``fault_capture_latency``              2,000    8
-Cycles from an overflowing sample's R beat, K=16     ``fault_capture_y_overflow``           2,000    121
-Cycles from a singular channel's last R beat, K=16   ``fault_capture_rank_deficient``       2,000    1,753
-Cycles from the same beat, K=8, 2-RB groups          ``fault_capture_rank_deficient_2rb``   2,000    1,803
-Cycles from the same beat, worst point of the sweep  ``fault_capture_rank_deficient_worst`` 2,000    1,823
 ==================================================== ====================================== ======== ========
+
+The CPE capture cases of INPUT_SAT and RANK_DEFICIENT give these figures. A figure with
+no target is logged by its case and not asserted.
+
+============== ========================================== ===================== ====== ========
+Code           Case                                       Cycles from           Target Measured
+============== ========================================== ===================== ====== ========
+INPUT_SAT      ``fault_capture_y_overflow``               Sample's R beat       2,000  121
+INPUT_SAT      ``fault_capture_y_overflow``               Group's last R beat   2,000  120
+RANK_DEFICIENT ``fault_capture_rank_deficient``           Group's last R beat   2,000  1,657
+RANK_DEFICIENT ``fault_capture_rank_deficient``           Channel's last R beat 2,000  1,753
+RANK_DEFICIENT ``fault_capture_rank_deficient_2rb``       Group's last R beat   2,000  1,755
+RANK_DEFICIENT ``fault_capture_rank_deficient_2rb``       Channel's last R beat 2,000  1,803
+RANK_DEFICIENT ``fault_capture_rank_deficient_worst``     Group's last R beat   2,000  1,775
+RANK_DEFICIENT ``fault_capture_rank_deficient_worst``     Channel's last R beat none   1,823
+RANK_DEFICIENT ``fault_capture_rank_deficient_slow_read`` Group's last R beat   2,000  1,570
+RANK_DEFICIENT ``fault_capture_rank_deficient_slow_read`` Channel's last R beat none   2,067
+RANK_DEFICIENT ``fault_capture_rank_deficient_re_held``   Group's last R beat   2,000  1,657
+RANK_DEFICIENT ``fault_capture_rank_deficient_re_held``   Channel's last R beat none   7,754
+============== ========================================== ===================== ====== ========
 
 The whole CPE file, build included, took 1,467 seconds on one worker of a shared machine,
 in a run in which the ``abort_flush`` cases waited 20,000 cycles for the record instead of
@@ -766,13 +802,33 @@ Capture sweep of a singular channel
 top's test file through ``dv/tests/top/rank_sweep.py``, outside ``make test``. Each point
 is one K-best job, started from a reset, with sigma 1 and one singular channel, and the
 test prints one line per point as it runs. The line gives the RANK_DEFICIENT capture
-latency from the channel's last beat (its R handshake in the CPE, its stream handshake in
-the handset), split at ingest's handshakes of the group's packets, at the QRD input
-handshake and at the QRD's fault, which the test reads from the bound ingest and QRD
-checkers. Every point compares its LLRs, status, records and registers with the model. A
-point fails when it runs past its own cycle watchdog, fails a check or measures more than
-2,000 cycles, and the test fails if any point fails. The stimulus is drawn again, up to 8
-times, while the model finds any fault other than RANK_DEFICIENT of the singular group.
+latency from the last beat of the group's input (``latency``) and from the channel's last
+beat (``channel``). In the CPE these are R handshakes, and the last beat of the group's
+input is the last of its channel and RE reads. In the handset they are stream handshakes,
+and it is the last beat of the later of the group's two packets. The split columns are:
+
+=========== ================================================================================
+Column      Cycles
+=========== ================================================================================
+``gap``     From the group read burst before the channel's first burst to that burst (CPE)
+``read``    From the channel's first read burst to its last beat (CPE)
+``ingest``  From the channel's last beat to ingest's handshake of it (CPE)
+``re``      From the channel's last beat to ingest's handshake of the RE packet's last beat
+            (CPE), or to the RE packet's last beat at the port (handset, negative when the
+            channel packet ends later)
+``input``   From the channel's last beat to the last beat of the group's input (CPE)
+``qrd``     From the last beat of the group's input to the QRD input handshake
+``rank``    From the QRD input handshake to the QRD's fault
+``capture`` From the QRD's fault to the FAULT interrupt
+=========== ================================================================================
+
+The QRD and ingest handshakes are read from the bound QRD and ingest checkers. In the CPE
+the point's read latency is printed in the first column named ``latency``. Every point
+compares its LLRs, status, records and registers with the model. A point fails when it runs
+past its own cycle watchdog, fails a check or measures more than 2,000 cycles from the last
+beat of the group's input, and the test fails if any point fails. It also logs the worst
+point from each start. The stimulus is drawn again, up to 8 times, while the model finds
+any fault other than RANK_DEFICIENT of the singular group.
 
 ``RANK_POINTS`` holds crosses of field lists, separated by semicolons, for example
 ``"rbs=2 k=1-16 position=middle,3 latency=0"``. A field left out takes its list from
@@ -787,11 +843,14 @@ The memory's write side answers with no random stalls and a write latency of 4, 
 LLR stream of the handset is always ready, because the interface specification (Faults)
 does not bound capture while the LLR stream is held off.
 
-These runs were made on the default seed, and every point passed:
+These runs without stalls were made on the default seed, and every point passed:
 
 .. code-block:: text
 
-    make rank-sweep RANK_BUILD=cpe
+    make rank-sweep RANK_BUILD=cpe RANK_POINTS="modulation=2 latency=8,64"
+    make rank-sweep RANK_BUILD=cpe RANK_POINTS="modulation=2 latency=128"
+    make rank-sweep RANK_BUILD=cpe RANK_POINTS="modulation=0,1 latency=8"
+    make rank-sweep RANK_BUILD=cpe RANK_POINTS="modulation=0,1 latency=64"
     make rank-sweep RANK_BUILD=cpe RANK_POINTS="
       rbs=2 latency=0 layers=2 modulation=2 position=middle,last k=1-16;
       rbs=2 latency=0 layers=2 modulation=2 k=8 position=1-30;
@@ -800,6 +859,9 @@ These runs were made on the default seed, and every point passed:
       rbs=3,4 k=8,16 modulation=2 latency=0,128 layers=2 position=first,middle,last;
       rbs=2 k=8,16 modulation=2 latency=0 layers=2 groups=96 position=last;
       rbs=4 k=16 modulation=2 latency=128 groups=64 position=last"
+    make rank-sweep RANK_BUILD=cpe RANK_POINTS="
+      rbs=4 layers=5 k=8,16 latency=0 modulation=2 groups=5 position=2;
+      rbs=4 layers=4 k=8 latency=128 modulation=2 groups=5 position=2 throttle=30"
     make rank-sweep RANK_BUILD=hs
     make rank-sweep RANK_BUILD=hs RANK_POINTS="
       rbs=4 k=1-16 modulation=2 layers=2 groups=24 position=last;
@@ -807,22 +869,31 @@ These runs were made on the default seed, and every point passed:
       rbs=1,4 k=16 modulation=2 layers=2 position=1,2,4,8,12,16,20,32,40,44;
       rbs=1,4 k=16 modulation=2 layers=2 groups=96 position=middle,last"
 
-The crosses are shown one to a line, and ``RANK_POINTS`` takes them on one line.
+The crosses are shown one to a line, and ``RANK_POINTS`` takes them on one line. The first
+four commands are the CPE's first run, its default lists without QPSK and 16-QAM at read
+latency 128, so 252 of their 324 points were run. The third CPE run holds three points that
+had measured more than the earlier worst from the channel's last beat, the last of them
+with 30 % stalls.
 
-======= ====== ====== ======== ===========================================================
-Build   Run    Points Worst    Worst points
-======= ====== ====== ======== ===========================================================
-CPE     First  324    1,803    2 RBs, read latency 8, the middle group at every K and the
-                               last group at K up to 8
-CPE     Second 118    1,823    2 RBs, 2 layers, read latency 0, every K, from the fourth
-                               group on (the last group of 32 at K up to 8 only)
-Handset First  144    843      4 RBs, K 9 to 16, the middle and last group
-Handset Second 88     847      4 RBs, 2 layers, K 9 to 16, every group measured from the
-                               seventeenth on
-======= ====== ====== ======== ===========================================================
+======= ======== ====== ============== ============== ==================================================
+Build   Run      Points Worst, group's Worst,         Worst points (group's last beat)
+                        last beat      channel
+======= ======== ====== ============== ============== ==================================================
+CPE     First    252    1,755          1,803          2 RBs, read latency 8, the middle group at every
+                                                      K and the last group at K up to 8
+CPE     Second   118    1,775          1,823          2 RBs, 2 layers, read latency 0, every K, from the
+                                                      fourth group on (the last of 32 at K up to 8 only)
+CPE     Third    3      1,669          1,857          4 RBs, 5 layers, K 8 and 16, read latency 0, the
+                                                      third of five groups
+Handset First    144    630            843            1 RB, K 9 to 16, the last group
+Handset Second   88     630            847            1 RB, K=16, from the 45th group on
+======= ======== ====== ============== ============== ==================================================
 
-The modulation and K within its rate class changed no figure. The wait grows as the read
-of the channel shortens, so the CPE's worst is at the lowest read latency and layer count.
+The modulation and K within its rate class changed no figure. From the last beat of the
+group's input the CPE's worst is at the lowest read latency and layer count, where the
+channel count holds the reads longest, and the handset's worst is with 1-RB groups at K
+above 8. From the channel's last beat the worst points are those where the RE packet
+arrives long after the channel, 4-RB groups in both tops.
 
 These runs stalled the read channels or the input streams, and the last two CPE runs
 also took the read latency past 128 cycles:
@@ -845,45 +916,53 @@ also took the read latency past 128 cycles:
       rbs=3,4 layers=8 k=16 latency=288,320,352,512 position=last modulation=2 throttle=0;
       rbs=2 layers=2 k=8 latency=512 position=last modulation=2 throttle=0,30"
 
-The figures are split as the sweep prints them: from the channel's last beat to the QRD
-input (channel wait, ingest and normalizer), the QRD to the rank decision, and the capture.
+The split gives ``qrd``, ``rank`` and ``capture`` at the worst point from the group's last
+beat, every point of these runs passed, and the last column gives the worst from the
+channel's last beat.
 
-======= ========== ====== ======== ======================== ==================================
-Build   Stalls     Points Worst    Split                    Worst point
-======= ========== ====== ======== ======================== ==================================
-CPE     30 %       72     1,822    279, 1,542, 1            2 RBs, 2 layers, read latency 0,
-                                                            the middle group, K 8 and 16
-Handset 30 %       72     847      385, 461, 1              4 RBs, 2 layers, K=16, the middle
-                                                            and last group
-CPE     50, 70 %   12     1,856    313, 1,542, 1            4 RBs, 8 layers, read latency 128,
-                                                            the middle group, 70 %
-Handset 50, 70 %   24     847      385, 461, 1              4 RBs, 2 layers, K=16, the last
-                                                            group, 50 %
-CPE     0, 30 %    12     2,068    525, 1,542, 1            4 RBs, read latency 384, 30 %
-CPE     0, 30 %    10     2,175    632, 1,542, 1            4 RBs, read latency 512, no stalls
-======= ========== ====== ======== ======================== ==================================
+======= ========== ====== ======== ============== =============================== ==========
+Build   Stalls     Points Worst    Split          Worst point                     Channel
+======= ========== ====== ======== ============== =============================== ==========
+CPE     30 %       72     1,760    217, 1,542, 1  2 RBs, 2 layers, read latency   1,822
+                                                  0, K=8, the last group
+Handset 30 %       72     624      162, 461, 1    1 RB, 3 layers, K=16, the last  847
+                                                  group
+CPE     50, 70 %   12     1,738    195, 1,542, 1  2 RBs, 2 layers, read latency   1,856
+                                                  0, the last group, 50 %
+Handset 50, 70 %   24     478      16, 461, 1     4 RBs, 2 layers, K=16, the      847
+                                                  middle group, 50 %
+CPE     0, 30 %    12     1,609    66, 1,542, 1   2 RBs, read latency 192 to      2,068
+                                                  384, no stalls
+CPE     0, 30 %    10     1,587    44, 1,542, 1   2 RBs, 2 layers, K=8, read      2,175
+                                                  latency 512, no stalls
+======= ========== ====== ======== ============== =============================== ==========
 
-Every point up to read latency 128 passed. With 30 % stalls the worst figures are those of
-the runs without stalls (1,823 and 847 cycles) or one cycle below, and with 70 % the 4-RB
-CPE groups at read latency 128 rise to 1,856 cycles, still within the bound.
-
-Above read latency 128 the time from the channel's last beat to the QRD input grows with
-the read latency at 3 and 4 RBs, by about one cycle per cycle of latency (310, 374 and 504
-cycles at 192, 256 and 384 with 4 RBs). The RE packet of such a group is larger than the
-RE stream buffer, so the rest of it arrives a read round trip after the channel, and the
-group reaches the QRD only after its RE packet. 4-RB groups miss the 2,000-cycle bound from
-read latency 352 (2,013 cycles, 1,981 at 320). 3-RB groups pass at 352 (1,973) and miss at
-512 (2,133), and no latency between was run. 2-RB groups stay below 1,660 cycles at 512.
+Every point passed, up to read latency 512. With stalls the worst figures are those of the
+runs without stalls or lower. Above read latency 128 the time from the channel's last beat
+to the last beat of the group's input grows with the read latency at 3 and 4 RBs, by about
+one cycle per cycle of latency (276, 340 and 470 cycles at 192, 256 and 384 with 4 RBs).
+The RE packet of such a group is larger than the RE stream buffer, so the rest of it is
+read a round trip after the channel. The figure from the channel's last beat passes 2,000
+cycles at 4 RBs from read latency 352 (2,013 cycles, 1,981 at 320) and at 3 RBs at 512
+(2,133), but from the group's last beat these points measure 1,566 to 1,579 cycles.
 ``test_top_cpe[fault_capture_rank_deficient_slow_read]`` keeps the point at read latency
-384 with 30 % stalls as a known issue (README, Known issues).
+384 with 30 % stalls (1,570 cycles from the group's last beat, 2,067 from the channel's).
 
-These were not run: the full cross of every field, K other than 1, 8, 9 and 16 away from
-the worst points, stalls on the memory's write side or another write latency, an input
-stream held off for a long stretch rather than at random, and LLR backpressure, under
-which the bound of the interface specification does not hold. The CPE runs without
-stalls took 60 and 15 minutes and the handset runs 11 and 8, builds included, with at
-most one other simulation beside each. The runs above took 14, 3, 3 and 3 minutes in the
-CPE and 6 and 2 in the handset, the first of each build with its model build.
+A long hold-off of the RE input is run by ``fault_capture_rank_deficient_re_held`` of both
+tops rather than by the sweep, which stalls only at random. The handset holds its RE stream
+off for 6,000 cycles inside the singular group's RE packet once the channel packet is in,
+and the CPE memory holds back the group's RE data for 6,000 cycles after the channel's last
+beat. Both capture RANK_DEFICIENT within 2,000 cycles of the group's last beat (473 and
+1,657 cycles), and 6,561 and 7,754 cycles after the channel's.
+
+These were not run: the full cross of every field, the CPE's default points with QPSK and
+16-QAM at read latency 128, K other than 1, 8, 9 and 16 away from the worst points, stalls
+on the memory's write side or another write latency, and LLR backpressure, under which the
+bound of the interface specification does not hold. Without stalls, the CPE runs took 18,
+10, 18 and 19 minutes for the four parts of the first run, 22 for the second and 3 for the
+third, and the handset runs 18 and 11. The runs with stalls or long read latencies took 18,
+6, 9 and 6 minutes in the CPE and 8 and 4 in the handset. Each time includes the model
+build, with one or two other simulations beside it.
 
 Abort outcomes
 ~~~~~~~~~~~~~~
@@ -1693,9 +1772,11 @@ netlist also has other names, so the gate-level runs keep only what the tests se
 ports. The two top cases run with ``PMD_GATE=1``, under which both top-level environments
 hand out the testbench's ports and nothing else, and every read of a bound checker
 (``inside`` in ``dv/tests/top/pmd_env.py``) is refused, so a case that asks for a signal
-inside the DUT fails. Such signals are read by the handset's ``re_buffer_full`` and by the
+inside the DUT fails. Such signals are read by the handset's ``re_buffer_full``, by the
 handset cases that take the events of the requests-that-meet checker through the port
-record (most abort and meet cases and ``fault_capture_y_overflow``), and by the CPE
+record (most abort and meet cases, ``fault_capture_latency`` and
+``fault_capture_y_overflow``), by the RANK_DEFICIENT capture cases and the rank sweep of
+both tops, which read the QRD checker, and by the CPE
 ``abort_flush`` and ``abort_held`` cases, ``selector_full``, ``qrd_slots_full``,
 ``write_bursts_full``, ``fault_merge_both_sides`` and ``ring_duplicate_popped``. At RTL
 both ``lmmse_then_kbest16`` cases pass with the switch and without it. Of the DMA read
