@@ -316,11 +316,8 @@ threshold, and ``pmd_qrd`` raises RANK_DEFICIENT in the cycle after the step of 
 layer writes the group's last row, whichever row was flagged. The rank decision therefore
 comes a fixed time after the QRD input handshake, 2 cycles less than the QRD latency above.
 The interface specification (Faults) allows 2,000 cycles from the last beat of the group's
-input, because ingest closes a group, and the normalizer takes it, only after the group's
-RE packet. That beat is the R handshake of the last beat of the group's reads (channel and
-REs) in the CPE, and in the handset the stream handshake of the last beat of the later of
-the group's two packets, which is normally the RE packet. The capture latency is the sum of
-four terms:
+input, normally a beat of its RE packet, because ingest closes a group, and the normalizer
+takes it, only after that packet. The capture latency is the sum of four terms:
 
 * the channel wait, which the complete group spends behind other groups on its way to the
   QRD;

@@ -718,7 +718,9 @@ corrected.
        unchanged.
      - ``test_top_hs[one_cycle_reset_kbest]``, ``[one_cycle_reset_lmmse]``,
        ``test_top_cpe[one_cycle_reset_kbest]``, ``[one_cycle_reset_lmmse]``. Each failed on
-       the checkers before the fix and passes after it.
+       the checkers before the fix and passed with a ``$past(rst_n)`` guard on the three
+       assertions named. ``test_pack`` one_cycle_reset_in_drain failed on the earlier
+       ``pmd_pack_checker`` in every build.
    * - RL2
      - A known-issue mark became an expected failure of any kind, so a wrong LLR, a lost
        record, a time-out or a checker failure in a marked case would pass ``make test``.
@@ -726,12 +728,15 @@ corrected.
      - The figure check of a marked case raises ``pmd_sim.KnownShortfall`` as its last
        step, and the mark expects that type alone, so any other failure of the case fails
        the run.
-     - ``test_top_cpe[throughput_kbest8_slow_read]`` on scratch copies with planted test
-       faults (commit message)
+     - ``test_top_cpe[throughput_kbest8_slow_read]`` on scratch copies, each with one
+       planted fault: a negated LLR, a watchdog cut to 2,000 cycles, a write-burst checker
+       bounded at one burst, a port monitor that raises, and a known excess of 0. Each
+       copy failed the case
    * - RL3
      - Handset, one 1-RB LMMSE group at 2 layers with a singular channel, the RE packet
-       stopped for 2,200 cycles after its first payload beat: RANK_DEFICIENT is captured
-       2,693 cycles after the channel's last beat. No design can judge a group's data
+       stopped for 2,200 cycles after its first payload beat: RANK_DEFICIENT cannot be
+       captured before the RE packet ends, more than 2,200 cycles after the channel's last
+       beat. No design can judge a group's data
        before its whole input is in, so the bound as written, from the faulty input beat,
        cannot hold for data faults.
      - medium

@@ -126,10 +126,11 @@ Reset
 -----
 
 ``rst_n`` is synchronous and resets the whole block, which is one clock and reset domain.
-``rst_n`` may be low for one cycle or more. While ``rst_n`` is low, ``pready`` is low, ``ch_tready``, ``re_tready`` and ``llr_tvalid``
-are low, ``irq`` is low, and the CPE master raises no ``arvalid``, ``awvalid`` or
-``wvalid`` and holds ``bready`` and ``rready`` low. A reset in mid-traffic truncates every packet in flight, so the neighbouring
-blocks must share the reset. In the CPE this includes the interconnect and the memory:
+``rst_n`` may be low for one cycle or more. While ``rst_n`` is low, ``pready`` is low,
+``ch_tready``, ``re_tready`` and ``llr_tvalid`` are low, ``irq`` is low, and the CPE master
+raises no ``arvalid``, ``awvalid`` or ``wvalid`` and holds ``bready`` and ``rready`` low. A
+reset in mid-traffic truncates every packet in flight, so the neighbouring blocks must
+share the reset. In the CPE this includes the interconnect and the memory:
 bursts in flight when ``rst_n`` falls are abandoned, and no response to a request made
 before the reset may arrive after it. Reset empties the descriptor slots and the
 completion FIFO, and every register reads zero after it except ID, BUILD and VERSION,
@@ -343,9 +344,12 @@ Faults
 Every fault is captured when it is detected: the fault capture register holds the first
 fault's code, job ID and group index until firmware clears it, the counter of the fault's
 code counts every occurrence, and the FAULT interrupt cause is set. Capture happens within
-2,000 cycles of the block accepting the faulty descriptor or input beat, and for
-SIGMA_ZERO, RANK_DEFICIENT, ZERO_LAYER and INPUT_SAT within 2,000 cycles of the last beat
-of the group's input, provided that the LLR stream is not held off for longer than that.
+2,000 cycles of the block accepting the faulty descriptor or input beat. For SIGMA_ZERO,
+RANK_DEFICIENT, ZERO_LAYER and INPUT_SAT the 2,000 cycles run instead from the last beat of
+the group's input, which is the handshake of the last beat of the later of the group's two
+packets in the handset and the R handshake of the last beat of the group's channel and RE
+reads in the CPE. Both bounds hold provided that the LLR stream is not held off for longer
+than that.
 A group raises PKT_LENGTH at most once, whichever of its packets is wrong, ZERO_LAYER at
 most once and INPUT_SAT at most twice, once for input samples at full scale and once for received
 samples that overflow after the exponent shift. Ingest raises both, the second once it

@@ -775,15 +775,15 @@ from the submit to the last status block response, and 4 more on each of these, 
 that run: group or descriptor reads in flight, write bursts in flight, a K-best group
 waiting for its parameters with the clock gate open, and a reorder buffer read of the
 packer or its decision, the last two read from the bound checkers. In the reset cycle
-``pready``, ``irq``, ``arvalid``, ``awvalid``, ``wvalid``, ``rready`` and ``bready`` must be
-low, and the ID read must complete in the next cycle with ``rready`` and ``bready`` high.
-The memory then answers what was in flight, the registers that reset clears must read
-zero, the interrupt enable and the ring are loaded again, and a clean job of the same shape
-must match the model. A case fails if any of its hazards is met fewer than three times. On
-the default seed the K-best case meets reads 4 times, the gate 4, the drain 7 and writes 7,
-and the LMMSE case reads 4, the drain 7 and writes 7. Note that the memory answers requests
-made before the reset after it, which the interface specification rules out, and each
-clean job waits until those answers are in.
+``pready``, ``irq``, ``arvalid``, ``awvalid``, ``wvalid``, ``rready`` and ``bready`` must
+be low, and the ID read must complete in the next cycle with ``rready`` and ``bready``
+high. The memory then answers what was in flight, the registers that reset clears must
+read zero, the interrupt enable (and in the K-best case the ring) is loaded again, and a
+clean job of the same shape must match the model. A case fails if any of its hazards is
+met fewer than three times. On the default seed the K-best case meets reads 4 times, the
+gate 4, the drain 7 and writes 7, and the LMMSE case reads 4, the drain 7 and writes 7.
+Note that the memory answers requests made before the reset after it, which the interface
+specification rules out, and each clean job waits until those answers are in.
 
 In every CPE case the bound ``pmd_re_room_checker`` fails the run if ingest holds an RE
 payload beat back on a full RE buffer (``a_re_payload_room``), which the DMA's hold of
@@ -810,12 +810,10 @@ bursts from the eleventh group on are issued with exactly the room that the rule
 51 free REs, but with nothing reserved in the RE stream and its output register empty, so
 the case does not reach a read at the threshold with beats still on their way.
 
-The specification bounds the capture of SIGMA_ZERO, RANK_DEFICIENT, ZERO_LAYER and
-INPUT_SAT from the last beat of the group's input. In the CPE the block accepts a beat at
-its R handshake, because ``m_axi_rready`` is always high, so that start is the R handshake
-of the last beat of the group's reads, channel and REs, and every capture case of these
-codes is timed from there. ``fault_capture_y_overflow`` is also timed from the R handshake
-of the beat that holds the sample, an earlier start. ``fault_capture_rank_deficient`` and
+Every CPE capture case of SIGMA_ZERO, RANK_DEFICIENT, ZERO_LAYER and INPUT_SAT is timed
+from the last beat of the group's input (interface specification, Faults).
+``fault_capture_y_overflow`` is also timed from the R handshake of the beat that holds the
+sample, an earlier start. ``fault_capture_rank_deficient`` and
 ``fault_capture_rank_deficient_2rb`` are also timed from the channel's last beat, where a
 channel held behind REs or queued ahead of the QRD shows first. These cases assert the
 bound from both starts. The other rank cases log the figure from the channel's last beat
@@ -869,9 +867,8 @@ top's test file through ``dv/tests/top/rank_sweep.py``, outside ``make test``. E
 is one K-best job, started from a reset, with sigma 1 and one singular channel, and the
 test prints one line per point as it runs. The line gives the RANK_DEFICIENT capture
 latency from the last beat of the group's input (``latency``) and from the channel's last
-beat (``channel``). In the CPE these are R handshakes, and the last beat of the group's
-input is the last of its channel and RE reads. In the handset they are stream handshakes,
-and it is the last beat of the later of the group's two packets. The split columns are:
+beat (``channel``), both taken at the handshakes that the interface specification
+(Faults) names. The split columns are:
 
 =========== ================================================================================
 Column      Cycles
@@ -937,9 +934,8 @@ These runs without stalls were made on the default seed, and every point passed:
 
 The crosses are shown one to a line, and ``RANK_POINTS`` takes them on one line. The first
 four commands are the CPE's first run, its default lists without QPSK and 16-QAM at read
-latency 128, so 252 of their 324 points were run. The third CPE run holds three points that
-had measured more than the earlier worst from the channel's last beat, the last of them
-with 30 % stalls.
+latency 128, so 252 of their 324 points were run. The third CPE run holds three points
+chosen for a long time from the channel's last beat, the last of them with 30 % stalls.
 
 ======= ======== ====== ============== ============== ==================================================
 Build   Run      Points Worst, group's Worst,         Worst points (group's last beat)
@@ -1842,11 +1838,12 @@ inside the DUT fails. Such signals are read by the handset's ``re_buffer_full``,
 handset cases that take the events of the requests-that-meet checker through the port
 record (most abort and meet cases, ``fault_capture_latency`` and
 ``fault_capture_y_overflow``), by the RANK_DEFICIENT capture cases and the rank sweep of
-both tops, which read the QRD checker, and by the CPE
-``abort_flush`` and ``abort_held`` cases, ``selector_full``, ``qrd_slots_full``,
-``write_bursts_full``, ``fault_merge_both_sides`` and ``ring_duplicate_popped``. At RTL
-both ``lmmse_then_kbest16`` cases pass with the switch and without it. Of the DMA read
-cases, ``ring_fetch``, ``fault_merge``, ``sustained_rate`` and ``abort_mid_job`` read
+both tops, which read the QRD checker, and by the CPE ``abort_flush`` and ``abort_held``
+cases, ``one_cycle_reset_kbest``, ``one_cycle_reset_lmmse``, ``selector_full``,
+``qrd_slots_full``, ``write_bursts_full``, ``fault_merge_both_sides`` and
+``ring_duplicate_popped``. At RTL both ``lmmse_then_kbest16`` cases pass with the switch
+and without it. Of the DMA read cases, ``ring_fetch``, ``fault_merge``, ``sustained_rate``
+and ``abort_mid_job`` read
 signals inside the read side (and ``fault_merge`` drives a write fault input that the
 whole DMA does not have), so they are not run on the netlist, and ``reset_mid_traffic``
 counts the bursts in flight at the port instead of in the read engine. The write testbench

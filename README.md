@@ -135,8 +135,8 @@ handset and 192 in the CPE), and a row without one says so.
 | Capture of read BUS_ERROR, write BUS_ERROR and RING_FETCH after the error response | 2,000 cycles | 4 / 3 / 8 | `make test` (`test_top_cpe[fault_capture_latency]`) |
 | Capture of RANK_DEFICIENT, CPE, K=16, 4-RB groups, channel read held for RE buffer room, from the last beat of the group's reads / of the singular channel | 2,000 cycles | 1,657 / 1,753 | `make test` (`test_top_cpe[fault_capture_rank_deficient]`) |
 | The same, K=8, 32 groups of 2 RBs, channel reads paced to the QRD | 2,000 cycles | 1,755 / 1,803 | `make test` (`test_top_cpe[fault_capture_rank_deficient_2rb]`) |
-| The same, K=16, 32 groups of 4 RBs, read latency 384, 30 % stalls on AR and R | 2,000 cycles | 1,570 / 2,067 | `make test` (`test_top_cpe[fault_capture_rank_deficient_slow_read]`) |
-| The same with the singular group's RE reads held back 6,000 cycles after its channel, handset / CPE, from the last beat of the group's input | 2,000 cycles | 473 / 1,657 | `make test` (`test_top_hs[fault_capture_rank_deficient_re_held]`, `test_top_cpe[fault_capture_rank_deficient_re_held]`) |
+| The same, K=16, 32 groups of 4 RBs, read latency 384, 30 % stalls on AR and R | 2,000 cycles / none set | 1,570 / 2,067 | `make test` (`test_top_cpe[fault_capture_rank_deficient_slow_read]`) |
+| Capture of RANK_DEFICIENT, K=16, singular first group of four 4-RB groups, its REs held back 6,000 cycles after its channel, handset / CPE, from the last beat of the group's input | 2,000 cycles | 473 / 1,657 | `make test` (`test_top_hs[fault_capture_rank_deficient_re_held]`, `test_top_cpe[fault_capture_rank_deficient_re_held]`) |
 | Capture of RANK_DEFICIENT, CPE, worst over the swept points (verification document, Capture sweep of a singular channel), from the last beat of the group's reads | 2,000 cycles | 1,775 | `make rank-sweep RANK_BUILD=cpe`, `make test` (`test_top_cpe[fault_capture_rank_deficient_worst]`) |
 | The same from the singular channel's last beat, at read latencies up to 128 / the highest found (read latency 512) | None set | 1,857 / 2,175 | `make rank-sweep RANK_BUILD=cpe` |
 | Capture of RANK_DEFICIENT, handset, worst over the swept points, from the last beat of the group's input / of the channel packet | 2,000 cycles / none set | 630 / 847 | `make rank-sweep RANK_BUILD=hs`, `make test` (`test_top_hs[fault_capture_rank_deficient_worst]`) |
@@ -285,18 +285,15 @@ The test suite passes with these items open. Each has its reason.
     of the RTL (design review HR1). The case sizes its second job from the REs that the
     first job leaves free, and fails if the output path takes a count that does not fit.
 20. The CPE rate figures run from the status block response of a job's first group to that
-    of its last, and these responses move by up to 8 cycles with the LLR buffer's placement.
-    A status block follows the write response of its group's last LLR burst, and a burst
-    starts only when all its data is in the DMA, so a 4 KB boundary in the first or last
-    group changes that group's last burst. At read latency 128 the K=8 job of
+    of its last, and these responses move with the LLR buffer's placement. A status block
+    follows the write response of its group's last LLR burst, and a burst starts only when
+    all its data is in the DMA, so a 4 KB boundary in the first or last group changes that
+    group's last burst. At read latency 128 the K=8 job of
     `test_top_cpe[throughput_kbest8_slow_read]`, whose LLR buffer starts 0xFF0 into its
     page, takes 2,881 cycles where 2,880 meet the target (8.003), with its 384 REs issued
-    exactly 8 cycles apart, and the case fails on a longer span. On scratch copies that
-    moved only that job's LLR buffer, the span was 2,880 cycles wherever neither end group
-    meets a boundary, 2,874 to 2,881 with a boundary in the first group, and 2,887 (8.019)
-    at offsets 0x800 and 0xA00, where the last group's final burst is 15 beats. A 64-group
-    job measured 12,096 cycles (8.000) at two placements. The placements follow from the
-    seed, so under another `PMD_SEED` a rate case can miss its target on placement alone.
+    exactly 8 cycles apart, and the case fails on a longer span. Other placements of that
+    job are not measured. The placements follow from the seed, so under another `PMD_SEED`
+    a rate case can miss its target on placement alone.
 21. The RANK_DEFICIENT capture figures are the highest found at the points of `make
     rank-sweep` that the verification document lists, which are a small part of the cross
     of group sizes, K, modulations, read latencies, layer counts and positions, and no
@@ -304,7 +301,7 @@ The test suite passes with these items open. Each has its reason.
     reads, leaves 225 cycles of margin. QPSK and 16-QAM at read latency 128 in the CPE's
     default cross (72 of its 324 points) were not run on the release RTL.
 22. The one-cycle reset sweeps cover one job shape per detector and build on one seed
-    (handset 1-RB groups at 4 layers, 16-QAM, K=8; CPE 2-RB groups at 8 layers, 64-QAM,
-    K=8), so K=16, other layer counts, input stalls and LLR backpressure are not swept. In
-    the CPE they read two of their aimed moments from the bound checkers, so they do not
-    run on a netlist.
+    (1-RB groups at 4 layers, 16-QAM and K=8 in the handset, 2-RB groups at 8 layers,
+    64-QAM and K=8 in the CPE), so K=16, other layer counts, input stalls and LLR
+    backpressure are not swept. In the CPE they read two of their aimed moments from the
+    bound checkers, so they do not run on a netlist.
