@@ -718,8 +718,7 @@ corrected.
        unchanged.
      - ``test_top_hs[one_cycle_reset_kbest]``, ``[one_cycle_reset_lmmse]``,
        ``test_top_cpe[one_cycle_reset_kbest]``, ``[one_cycle_reset_lmmse]``. Each failed on
-       the checkers before the fix and passed with a ``$past(rst_n)`` guard on the three
-       assertions named. ``test_pack`` one_cycle_reset_in_drain failed on the earlier
+       the checkers before the fix and passes with the mended checkers. ``test_pack`` one_cycle_reset_in_drain failed on the earlier
        ``pmd_pack_checker`` in every build.
    * - RL2
      - A known-issue mark became an expected failure of any kind, so a wrong LLR, a lost

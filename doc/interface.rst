@@ -344,12 +344,12 @@ Faults
 Every fault is captured when it is detected: the fault capture register holds the first
 fault's code, job ID and group index until firmware clears it, the counter of the fault's
 code counts every occurrence, and the FAULT interrupt cause is set. Capture happens within
-2,000 cycles of the block accepting the faulty descriptor or input beat. For SIGMA_ZERO,
-RANK_DEFICIENT, ZERO_LAYER and INPUT_SAT the 2,000 cycles run instead from the last beat of
-the group's input, which is the handshake of the last beat of the later of the group's two
-packets in the handset and the R handshake of the last beat of the group's channel and RE
-reads in the CPE. Both bounds hold provided that the LLR stream is not held off for longer
-than that.
+2,000 cycles of the block accepting the faulty descriptor or input beat, and for
+SIGMA_ZERO, RANK_DEFICIENT, ZERO_LAYER and INPUT_SAT within 2,000 cycles of the last beat
+of the group's input, provided that the LLR stream is not held off for longer than that.
+The last beat of the group's input is the handshake of the last beat of the later of the
+group's two packets in the handset, and the R handshake of the last beat of the group's
+channel and RE reads in the CPE.
 A group raises PKT_LENGTH at most once, whichever of its packets is wrong, ZERO_LAYER at
 most once and INPUT_SAT at most twice, once for input samples at full scale and once for received
 samples that overflow after the exponent shift. Ingest raises both, the second once it

@@ -285,15 +285,19 @@ The test suite passes with these items open. Each has its reason.
     of the RTL (design review HR1). The case sizes its second job from the REs that the
     first job leaves free, and fails if the output path takes a count that does not fit.
 20. The CPE rate figures run from the status block response of a job's first group to that
-    of its last, and these responses move with the LLR buffer's placement. A status block
-    follows the write response of its group's last LLR burst, and a burst starts only when
-    all its data is in the DMA, so a 4 KB boundary in the first or last group changes that
-    group's last burst. At read latency 128 the K=8 job of
+    of its last, and these responses move by up to 8 cycles with the LLR buffer's placement.
+    A status block follows the write response of its group's last LLR burst, and a burst
+    starts only when all its data is in the DMA, so a 4 KB boundary in the first or last
+    group changes that group's last burst. At read latency 128 the K=8 job of
     `test_top_cpe[throughput_kbest8_slow_read]`, whose LLR buffer starts 0xFF0 into its
     page, takes 2,881 cycles where 2,880 meet the target (8.003), with its 384 REs issued
-    exactly 8 cycles apart, and the case fails on a longer span. Other placements of that
-    job are not measured. The placements follow from the seed, so under another `PMD_SEED`
-    a rate case can miss its target on placement alone.
+    exactly 8 cycles apart, and the case fails on a longer span. On scratch copies of that
+    case that moved only its LLR buffer, the span was 2,880 cycles wherever neither end
+    group meets a boundary, 2,874 to 2,881 with a boundary in the first group, and 2,887
+    (8.019) at offsets 0x800 and 0xA00, where the last group's final burst is 15 beats. A
+    64-group job measured 12,096 cycles (8.000) at two placements. The placements follow
+    from the seed, so under another `PMD_SEED` a rate case can miss its target on
+    placement alone.
 21. The RANK_DEFICIENT capture figures are the highest found at the points of `make
     rank-sweep` that the verification document lists, which are a small part of the cross
     of group sizes, K, modulations, read latencies, layer counts and positions, and no
