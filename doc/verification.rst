@@ -1544,9 +1544,9 @@ and prints the log of each background step once it has waited for it, lint and e
 after the coverage step and the proofs at the end. Every step prints the seconds since the
 start of the run.
 
-The last run passed in 667 s (11 minutes) against the 30 minutes aimed at, on a clean
-clone with an empty HOME and an empty compiler cache, on the 8-core machine. It left
-3.3 GB in ``build``. The runner deletes the precompiled
+The last run passed in 1,073 s (18 minutes) against the 30 minutes aimed at, on a clean
+clone with an empty HOME and an empty compiler cache, on the 8-core machine. Building the
+simulation models took 456 s of its coverage step, and the run left 3.3 GB in ``build``. The runner deletes the precompiled
 headers of each model once it is linked, because they took 5 GB of a run. An earlier CI
 run failed most of its mutant builds and proofs with no failing test, as a full disk would
 make them fail, so ``.ci/run`` now stops at once when less than 6 GB is free.
@@ -1554,17 +1554,15 @@ make them fail, so ``.ci/run`` now stops at once when less than 6 GB is free.
 ==================================== ======== ==========================================
 Step                                 Time     Result
 ==================================== ======== ==========================================
-Packages, disk and tool check        2 s
-``make lint``, in the background     30 s     PASS
-``make elab``, in the background     70 s     PASS
-``make coverage`` (6 test jobs)      412 s    432 passed and 2 expected failures, the
-                                              known issues
-                                              ``fault_capture_rank_deficient_slow_read``
-                                              and ``throughput_kbest8_slow_read`` of the
-                                              CPE top, 92.1 % lines, 92.5 % branches,
-                                              157 of 157 required cover points
-``make mutants``                     245 s    32 killed, 5 proved, 1 waived
-``make formal``, in the background   179 s    21 tasks PASS, done during the coverage step
+Packages, disk and tool check        8 s
+``make lint``, in the background     63 s     PASS
+``make elab``, in the background     116 s    PASS
+``make coverage`` (6 test jobs)      760 s    440 passed and 1 expected failure, the
+                                              known issue ``throughput_kbest8_slow_read``
+                                              of the CPE top, 92.1 % lines, 92.5 %
+                                              branches, 157 of 157 required cover points
+``make mutants``                     295 s    32 killed, 5 proved, 1 waived
+``make formal``, in the background   338 s    21 tasks PASS, done during the coverage step
 ==================================== ======== ==========================================
 
 An earlier run, before the builds were shared, took 44 minutes 27 seconds, 1,652 s of it in ``make
@@ -1670,7 +1668,7 @@ You can run it alone on a merged file with
 ``python3 dv/cover_points.py build/coverage/coverage.dat``.
 
 The table above is from the CI run (see Continuous integration), in which ``make
-coverage`` passed 431 tests on the default seeds, with the 2 expected failures of the
+coverage`` passed 440 tests on the default seeds, with the 1 expected failure of the
 known issues. The five
 cases below were
 added to reach points that the suite had missed. Before them, 119 of the then 124 required
