@@ -441,10 +441,8 @@ def run(
     requested = set()
     if testcase is not None:
         requested = set(testcase.split(",") if isinstance(testcase, str) else testcase)
-    for name, message in list(shortfalls):
-        if name not in requested:
-            shortfalls.remove((name, message))
-            failures.append(name)
+    failures += [name for name, _ in shortfalls if name not in requested]
+    shortfalls = [(name, message) for name, message in shortfalls if name in requested]
     print(
         f"pmd_sim: {toplevel}: {tests} cocotb tests, {len(failures) + len(ended) + len(shortfalls)} failed, "
         f"{len(shortfalls)} of them on a known shortfall, {skipped} skipped"

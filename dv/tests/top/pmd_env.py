@@ -13,8 +13,8 @@ from cocotbext.apb import ApbBus, ApbMaster
 from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStreamSource
 
 from pmd_model import channel, constellation, fixed, txn
-from pmd_sim import KnownShortfall
 from pmd_model import packets as pk
+from pmd_sim import KnownShortfall
 
 PERIOD_NS = 10
 
@@ -363,10 +363,12 @@ async def sweep(log, points, columns, shown, measure, limit_of, bound):
         if result != "pass":
             failures.append((point, result))
 
-    measured = [(figures["latency"], point) for point, figures in rows if figures]
-    if measured:
-        worst, point = max(measured, key=lambda row: row[0])
-        log.info("rank sweep: worst %d cycles at %s", worst, point)
+    # Log the worst point from the group's last beat and from the channel's last beat
+    for name, start in (("latency", ""), ("channel", " from the channel's last beat")):
+        measured = [(figures[name], point) for point, figures in rows if figures]
+        if measured:
+            worst, point = max(measured, key=lambda row: row[0])
+            log.info("rank sweep: worst %d cycles%s at %s", worst, start, point)
     return rows, failures
 
 

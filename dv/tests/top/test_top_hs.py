@@ -1680,14 +1680,6 @@ async def fault_capture_rank_deficient_re_held(dut):
 # Rank sweep, run by make rank-sweep and not by make test
 
 
-def log_channel_worst(log, rows):
-    """Log the point with the longest capture from the channel's last beat."""
-    measured = [(figures["channel"], point) for point, figures in rows if figures]
-    if measured:
-        worst, point = max(measured, key=lambda row: row[0])
-        log.info("rank sweep: worst %d cycles from the channel's last beat at %s", worst, point)
-
-
 async def restart(env):
     """Reset the block and forget every earlier frame and error."""
     await env.reset()
@@ -1723,8 +1715,7 @@ async def rank_sweep(dut):
 
     columns = ("rbs", "k", "modulation", "position", "groups", "layers", "throttle")
     shown = ("group", "re", "qrd", "rank", "capture", "latency", "channel")
-    rows, failures = await sweep(dut._log, points, columns, shown, measure, limit_of, FAULT_BOUND)
-    log_channel_worst(dut._log, rows)
+    _, failures = await sweep(dut._log, points, columns, shown, measure, limit_of, FAULT_BOUND)
     assert not failures, f"{len(failures)} of {len(points)} points failed or missed the bound, first {failures[0]}"
 
 
